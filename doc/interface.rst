@@ -1,0 +1,544 @@
+gebze-nbbo interface specification
+===================================
+
+gebze-nbbo takes one normalized quote record per beat on each of 16 venue
+ports, orders the records through a fair sequencer, applies one record per
+cycle to a quote table of NUM_SYMBOLS symbols by 16 venue columns,
+consolidates the symbol's row and publishes the result on one egress port when
+it changed. Two builds are shipped. The nbbo build publishes the best bid and
+best ask in a 256-bit beat. The montage build publishes the top five
+aggregated price levels of each side in a 1,024-bit beat. Everything you see
+at the ports is described here, and a reference model can be written from this
+document alone.
+
+The block has one clock and one synchronous, active-low reset. Every port,
+including the time input and the control port, is on that clock.
+
+Parameters
+----------
+
+============== ============ ===================================================
+Name           Value        Meaning
+============== ============ ===================================================
+BUILD          BUILD_NBBO   ``BUILD_NBBO`` (0) or ``BUILD_MONTAGE`` (1)
+NUM_SYMBOLS    8,192        symbols (table rows); the layout run uses 256
+NUM_VENUES     16           venue ports and table columns (fixed)
+RESERVED_DEPTH 16           reserved queue entries per venue (fixed)
+POOL_DEPTH     512          shared pool entries (fixed)
+EGRESS_DEPTH   64           egress FIFO beats (fixed)
+============== ============ ===================================================
+
+Ports
+-----
+
+======================= ====== ============== ===============================================
+Port                    Dir    Width          Description
+======================= ====== ============== ===============================================
+clk                     in     1              clock, 425 MHz target
+rst_n                   in     1              synchronous reset, active low
+time_ns                 in     64             time in nanoseconds, must never decrease
+venue_tvalid            in     16             AXI4-Stream TVALID, one bit per venue
+venue_tready            out    16             AXI4-Stream TREADY, one bit per venue
+venue_tdata             in     16 x 256       AXI4-Stream TDATA, venue v at bits [256v+255:256v]
+egress_tvalid           out    1              AXI4-Stream TVALID
+egress_tready           in     1              AXI4-Stream TREADY
+egress_tdata            out    256 or 1,024   AXI4-Stream TDATA, nbbo or montage beat
+s_axil_awaddr           in     12             AXI4-Lite write address (bytes)
+s_axil_awvalid          in     1
+s_axil_awready          out    1
+s_axil_wdata            in     32
+s_axil_wstrb            in     4
+s_axil_wvalid           in     1
+s_axil_wready           out    1
+s_axil_bresp            out    2              OKAY (0) or SLVERR (2)
+s_axil_bvalid           out    1
+s_axil_bready           in     1
+s_axil_araddr           in     12             AXI4-Lite read address (bytes)
+s_axil_arvalid          in     1
+s_axil_arready          out    1
+s_axil_rdata            out    32
+s_axil_rresp            out    2              OKAY (0) or SLVERR (2)
+s_axil_rvalid           out    1
+s_axil_rready           in     1
+======================= ====== ============== ===============================================
+
+The streams carry no TLAST, TKEEP or TUSER. Every beat is one record or one
+result.
+
+Venue record
+------------
+
+A venue beat carries one record. Fields are unsigned. Prices are in ticks and
+sizes in lots. Reserved bits are ignored.
+
+============ ========= ==============================================================
+Bits         Field     Meaning
+============ ========= ==============================================================
+[31:0]       symbol    symbol index, rejected unless below NUM_SYMBOLS
+[95:32]      sequence  venue sequence number, 64 bits
+[127:96]     bid_price bid price
+[159:128]    ask_price ask price
+[183:160]    bid_size  bid size, zero means no bid
+[191:184]    reserved
+[215:192]    ask_size  ask size, zero means no ask
+[223:216]    reserved
+[224]        clear     remove the venue's quote for the symbol
+[225]        heartbeat liveness only, every other field ignored
+[255:226]    reserved
+============ ========= ==============================================================
+
+A record with neither flag is an update. It replaces the venue's quote for the
+symbol with the record's prices and sizes. The quote's time is the record's
+stamp, which is the value of ``time_ns`` in the cycle the beat was accepted on
+the venue port.
+
+Venue port behaviour
+--------------------
+
+``venue_tready`` is low during reset and during table initialization, and high
+at every other time. It is never used to push back on a venue. A beat that
+cannot be stored is dropped and counted (see Overflow), so a venue never waits
+on another venue.
+
+Every accepted beat is classified exactly once as accepted, rejected or
+dropped, and the matching counter of its venue is incremented.
+
+Validation
+~~~~~~~~~~
+
+Each venue keeps an expected sequence number. The first non-heartbeat record
+after reset, and the first after a RESYNC request for the venue, sets it. The
+checks are applied in this order to every non-heartbeat record:
+
+1. The sequence number is behind the expected one (``sequence < expected``).
+   The record is rejected and the expected number is unchanged.
+2. Otherwise the expected number becomes ``sequence + 1``. If the sequence
+   number was ahead of the expected one (and the record does not set it after
+   reset or RESYNC), a gap is noted for the venue.
+3. The symbol is not below NUM_SYMBOLS. The record is rejected.
+4. An update whose bid price is not below its ask price while both sizes are
+   nonzero crosses itself. The record is rejected.
+5. Otherwise the record is valid and is stored.
+
+A heartbeat is always valid, is never stored and does not touch the expected
+number. A valid record, heartbeat or not, refreshes the venue's liveness (see
+Staleness). A rejected record does not, so a venue whose numbering has gone
+wrong turns stale instead of keeping its old quotes eligible.
+
+Gap marker
+~~~~~~~~~~
+
+A venue's gap is noted when a sequence number is ahead and when one of its
+beats is dropped. The next entry stored for the venue carries the gap marker,
+and the note is cleared when that entry is stored. Each noted gap also sets the
+venue's sticky bit in GAP. A gap-marked op always publishes a beat with the gap
+flag, even when its result equals the last published one.
+
+Overflow
+~~~~~~~~
+
+Each venue owns RESERVED_DEPTH reserved entries, which hold its oldest stored
+entries. When they are full, or while the venue still has older entries on its
+overflow path, a new entry goes to the venue's spill register and from there to
+the shared pool of POOL_DEPTH entries. The overflow path consists of the spill
+register, the venue's pool entries and a refill in flight. A venue's entries
+are always issued in the order they were accepted.
+
+A valid record is dropped when it cannot go to the reserved entries and either
+the spill register is occupied or the venue's pool entries plus the spill
+register would exceed POOL_LIMIT[v]. The spill register waits for a pool write
+slot, which is granted round-robin among venues, and for a free pool entry.
+Dropping never changes another venue's storage or timing.
+
+The venue's depth is the number of its stored entries that have not yet been
+issued (reserved entries, spill register and pool entries). MAX_DEPTH records
+its largest value.
+
+Ordering and fairness
+---------------------
+
+Slots and credits
+~~~~~~~~~~~~~~~~~
+
+After initialization, a cycle is a slot when the issue stage has room in the
+egress path (see Egress). Cycles without room are held and are not slots.
+Every eighth slot carries a sweep op while a sweep is active, and the other
+slots carry live ops.
+
+Each venue v keeps a credit balance in 1/256 units. It starts at
+``256 * CREDIT_MAX[v]`` after reset. Every slot, live or sweep, adds SHARE[v],
+and the balance is capped at ``256 * CREDIT_MAX[v]``. A commit caps the balance
+at the new CREDIT_MAX. Held cycles and initialization cycles earn nothing. The
+shares must add up to no more than 224, so that credits never exceed the seven
+live slots in eight while a sweep runs. A commit that breaks this is refused
+(see COMMIT).
+
+Tokens and keys
+~~~~~~~~~~~~~~~
+
+A venue releases one token for each entry that has reached its reserved queue,
+in order, never for an entry still on the overflow path. An entry accepted in
+cycle t becomes releasable in cycle t + 3. A token released while the venue has
+at least 256 credit units pays 256 and is a credit token. Otherwise it is a
+spare token.
+
+A token's key is the stamp of its entry. A venue that has entries on its
+overflow path or holds spare tokens is backlogged, and its tokens are keyed by
+the later of the stamp and the value ``time_ns`` had three cycles before the
+release. That value is the stamp of a beat that becomes releasable in the same
+cycle, so a backlogged venue can neither use the age of its backlog to pass a
+fresh token nor carry a key older than a token released after it.
+
+Grant order
+~~~~~~~~~~~
+
+In every live slot the oldest credit token is granted, ties going to the lower
+venue number. Only when no credit token can be granted is the oldest spare
+token granted. A grant issues the venue's oldest stored entry, whichever token
+was granted, so each venue's entries are always issued in arrival order.
+
+A venue is conforming over an interval when, throughout it, it has nothing on
+its overflow path, holds no spare token and every token it releases is a credit
+token. With egress never held, a venue that never has more than RESERVED_DEPTH
+entries waiting and whose arrivals in every window of n cycles number at most
+``CREDIT_MAX[v] + n * SHARE[v] / 256`` (counting, during a sweep, only slots)
+is conforming.
+
+The sequencer guarantees the following while the time input increases in every
+cycle:
+
+* Order. Among conforming venues, an entry with an earlier stamp is issued
+  before one with a later stamp. Equal stamps go to the lower venue number.
+* Isolation. Between the release of a conforming venue's token and its grant,
+  the live slots granted to anything other than older conforming tokens number
+  at most ``(L + 2) + (2L + 1) * N``, where L = 4 is the number of tree levels
+  and N the number of venues that are not conforming. With one flooding venue
+  this is 15 slots.
+* Work conservation. No live slot is left idle while a venue holds a
+  releasable entry whose token has reached the grant stage.
+
+Entries of non-conforming venues are issued in an order that this document
+leaves free, apart from each venue's own arrival order. A checker of the egress
+stream must then accept any order that keeps every venue's own entries in
+arrival order, keeps conforming venues in stamp order among themselves, and
+issues every stored entry exactly once. When every venue is conforming, the
+issue order is exactly stamp order with ties to the lower venue.
+
+Consolidation
+-------------
+
+Selection function (nbbo)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A venue's side is eligible when the venue is in the op's effective mask and the
+side's size is nonzero. The best bid is the eligible bid with the highest
+price and the best ask the eligible ask with the lowest price. Equal prices are
+settled by the tie rule of the op:
+
+============== ================== =====================================================
+TIE_RULE value Name               Preference after price
+============== ================== =====================================================
+0              SIZE_TIME_RANK     larger size, then earlier quote time, then lower rank
+1              TIME_RANK          earlier quote time, then lower rank
+============== ================== =====================================================
+
+Equal ranks fall back to the lower venue number, so the order is total. A side
+with no eligible venue is invalid and its price, size and venue are zero. When
+both sides are valid, the market is locked if the bid price equals the ask
+price and crossed if it is above it.
+
+Montage function
+~~~~~~~~~~~~~~~~
+
+Each side's eligible venues are grouped by price. A group is a level with the
+price, the sum of the group's sizes (28 bits) and a 16-bit mask of its venues.
+Bid levels are ordered by descending price and ask levels by ascending price.
+The first five levels are published. Levels past the number of distinct
+eligible prices are empty, with every field zero. An ineligible venue never
+contributes to a level, even when its price equals an eligible one. Locked and
+crossed compare level 0 of both sides when both are nonempty.
+
+Effective mask
+~~~~~~~~~~~~~~
+
+The effective mask is the active VENUE_MASK with the venues set in HALT and in
+the stale set removed. Every op carries the effective mask, tie rule, rank
+table and epoch that were current when it was issued.
+
+Egress
+------
+
+Publishing
+~~~~~~~~~~
+
+Every op yields a result for its symbol. The result is published when it
+differs from the last result published for the symbol, or when the op carries
+a gap marker. The compared fields are, for nbbo, the valid bit, price, size and
+venue of each side, and for montage, every field of the ten levels. The locked
+and crossed flags, the cause and the stamp take no part. A published beat gets
+the next output sequence number, starting from zero after reset and
+incrementing by one for every beat. Init ops never publish.
+
+The egress port holds TDATA and TVALID stable while TREADY is low. When the
+egress port is held, the issue stage stops, the queues fill and then each
+venue drops its own overflow, so every venue sees the same stall. No beat is
+ever dropped inside the block.
+
+nbbo beat (256 bits)
+~~~~~~~~~~~~~~~~~~~~
+
+============ =============== ==============================================
+Bits         Field           Meaning
+============ =============== ==============================================
+[63:0]       sequence        output sequence number
+[79:64]      epoch           configuration epoch of the op
+[95:80]      symbol          symbol index
+[99:96]      cause_venue     venue of a live op, zero for a sweep op
+[103:100]    bid_venue       venue of the best bid
+[107:104]    ask_venue       venue of the best ask
+[115:108]    flags           see Beat flags
+[127:116]    reserved        zero
+[159:128]    bid_price
+[191:160]    ask_price
+[215:192]    bid_size
+[239:216]    ask_size
+[255:240]    stamp_low       bits [15:0] of the live op's stamp, zero for a sweep op
+============ =============== ==============================================
+
+montage beat (1,024 bits)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============== =============== ==============================================
+Bits           Field           Meaning
+============== =============== ==============================================
+[63:0]         sequence        output sequence number
+[79:64]        epoch           configuration epoch of the op
+[95:80]        symbol          symbol index
+[99:96]        cause_venue     venue of a live op, zero for a sweep op
+[107:100]      flags           see Beat flags
+[127:108]      reserved        zero
+[191:128]      stamp           stamp of the live op, zero for a sweep op
+[192+76i+75:   bid level i     i = 0 to 4, best first
+192+76i]
+[572+76i+75:   ask level i     i = 0 to 4, best first
+572+76i]
+[1023:952]     reserved        zero
+============== =============== ==============================================
+
+A level holds the price in bits [31:0], the summed size in [59:32] and the
+venue mask in [75:60].
+
+Beat flags
+~~~~~~~~~~
+
+=== ========= ===================================================
+Bit Name      Meaning
+=== ========= ===================================================
+0   bid_valid a best bid exists (montage: bid level 0 is nonempty)
+1   ask_valid a best ask exists (montage: ask level 0 is nonempty)
+2   locked    both valid and bid price equals ask price
+3   crossed   both valid and bid price above ask price
+4   live      the op was a live update or clear
+5   sweep     the op was a sweep op
+6   gap       the op carried a gap marker
+7   reserved  zero
+=== ========= ===================================================
+
+Latency and throughput
+~~~~~~~~~~~~~~~~~~~~~~
+
+Latency is counted from the cycle a beat is accepted on its venue port to the
+first cycle its result is valid on the egress port, with no other traffic and
+TREADY high. It is at most 24 cycles in the nbbo build and 36 in the montage
+build. The block sustains one accepted update per cycle.
+
+Initialization, sweeps and commits
+----------------------------------
+
+Reset and initialization
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+rst_n must be held low for at least one cycle. Reset returns every register to
+the value in the register tables, empties every queue, the pool, the sequencer
+and the egress FIFO, sets the output sequence number and the epoch to zero, and
+forgets every venue's expected sequence number. During reset no port accepts a
+transfer: ``venue_tready``, ``s_axil_awready``, ``s_axil_wready`` and
+``s_axil_arready`` are low, and ``egress_tvalid``, ``s_axil_bvalid`` and
+``s_axil_rvalid`` are low.
+
+After reset the block issues one init op per symbol, in symbol order, which
+empties every venue's quote and the last published result of the symbol. This
+takes NUM_SYMBOLS cycles plus the pipeline. The control port works from the
+first cycle after reset. The venue ports open (``venue_tready`` high) and
+STATUS.INIT_DONE is set once the last init op has been issued. Every venue is
+fresh when initialization finishes. The block has one clock domain, so there
+is no partial reset.
+
+Sweep
+~~~~~
+
+A sweep recomputes every symbol under the current effective mask. It starts
+after every accepted commit and every change of the effective mask. A start
+while a sweep runs restarts it from its current symbol, and the sweep ends
+once NUM_SYMBOLS sweep ops have been issued after the latest start. The first
+sweep begins at symbol 0, and each sweep continues from where the previous one
+stopped. A sweep op takes every eighth slot, writes nothing to the table and
+publishes like any other op. A commit or mask change during initialization
+starts no sweep, because the init ops cover every symbol. A mask change reaches
+all 8,192 symbols within 66,000 cycles.
+
+COMMIT
+~~~~~~
+
+A write of 1 to COMMIT checks the shadow set. When the shadow SHARE values add
+up to more than 224, or a shadow CREDIT_MAX is above RESERVED_DEPTH, the commit
+is refused: COMMIT_ERROR is set and nothing else changes. Otherwise the whole
+shadow set is copied to the active set in one cycle, the epoch is incremented
+(wrapping at 16 bits), COMMIT_PENDING is set and a sweep starts. Ops issued
+after the copy carry the new epoch and the new set. COMMIT_PENDING clears when
+every op issued before the copy has left the block, as a beat accepted on the
+egress port or as a suppressed result. Once it is clear, no beat of an older
+epoch can appear. A commit while COMMIT_PENDING is set extends it to the ops
+issued before the newer commit.
+
+Staleness
+~~~~~~~~~
+
+Each venue's liveness time is set to ``time_ns`` when initialization finishes,
+and to the stamp of every valid record of the venue (heartbeats included). A
+venue is stale when the active STALE_TIMEOUT is nonzero and ``time_ns`` minus
+its liveness time is above STALE_TIMEOUT. The stale set follows that condition
+within four cycles. A stale venue is removed from the effective mask, which
+starts a sweep, and becomes fresh again with its next valid record.
+
+Control port
+------------
+
+The control port is an AXI4-Lite slave with 32-bit data and a 4 KiB address
+space. A write is accepted when its address and data are both valid, and the
+slave keeps at most one write and one read in progress. When a read and a write
+are offered in the same cycle the write is accepted first, and the read in a
+later cycle. Address bits [1:0] are ignored. Writes to read-write registers
+honour WSTRB byte by byte. For action registers (COMMIT, RESYNC,
+COUNTER_CLEAR and the write-one-to-clear registers) a byte with its strobe low
+is taken as zero.
+
+An address that is not in the tables below returns SLVERR. A read then returns
+zero and a write has no effect. A write to a read-only register also returns
+SLVERR and has no effect.
+
+A read returns the register's value in the cycle the read address is accepted,
+before any change made in that cycle. A counter event, a status change or an
+update of a write-one-to-clear register in that cycle shows in the next read.
+
+Registers
+~~~~~~~~~
+
+======== ============== ====== ============ ==============================================
+Address  Name           Access Reset        Description
+======== ============== ====== ============ ==============================================
+0x000    ID             RO     0x475A0100   block identifier and version
+0x004    BUILD          RO     see text     [0] build, [15:8] NUM_VENUES, [31:16] NUM_SYMBOLS
+0x008    COMMIT         WO     0            [0] write 1 to commit the shadow set
+0x00C    STATUS         RO     0            [0] INIT_DONE, [1] COMMIT_PENDING,
+                                            [2] SWEEP_ACTIVE, [3] COMMIT_ERROR
+0x010    EPOCH          RO     0            [15:0] active epoch
+0x014    HALT           RW     0            [15:0] halted venues, live
+0x018    STALE          RO     0            [15:0] stale set
+0x01C    GAP            W1C    0            [15:0] sticky gap bits
+0x020    COMMIT_ERROR   W1C    0            [0] sticky refused-commit bit
+0x024    RESYNC         W1S    0            [15:0] the next record of each set venue sets
+                                            its expected sequence number; reads show
+                                            requests still waiting
+0x028    OUT_SEQ_LO     RO     0            [31:0] of the next output sequence number;
+                                            the read captures [63:32] for OUT_SEQ_HI
+0x02C    OUT_SEQ_HI     RO     0            [63:32] captured by the last OUT_SEQ_LO read
+0x030    COUNTER_CLEAR  WO     0            [15:0] clear every counter of each set venue
+======== ============== ====== ============ ==============================================
+
+COMMIT, RESYNC and COUNTER_CLEAR read as zero, apart from the pending RESYNC
+requests.
+
+Configuration sets
+~~~~~~~~~~~~~~~~~~
+
+The shadow set is at base 0x400 and is read-write. The active set is at base
+0x600 and is read-only. Both have the layout below, with venue v at the offset
+plus 4v. Reset puts the same values in both sets.
+
+========== ============== ======= ============ ============================================
+Offset     Name           Bits    Reset        Description
+========== ============== ======= ============ ============================================
+0x000      VENUE_MASK     [15:0]  0xFFFF       configured venues
+0x004      TIE_RULE       [0]     0            0 SIZE_TIME_RANK, 1 TIME_RANK
+0x008      STALE_TIMEOUT  [31:0]  0            nanoseconds, zero disables staleness
+0x040+4v   RANK[v]        [3:0]   v            venue rank, lower is preferred
+0x080+4v   SHARE[v]       [8:0]   14           credit per slot in 1/256 units
+0x0C0+4v   CREDIT_MAX[v]  [4:0]   8            credit cap in whole credits
+0x100+4v   POOL_LIMIT[v]  [9:0]   32           pool entries the venue may hold
+========== ============== ======= ============ ============================================
+
+Unused bits of these registers read as zero and ignore writes.
+
+Counters
+~~~~~~~~
+
+The counters of venue v are at 0x800 + 32v. Each 48-bit counter is read as a
+low word and a high word. A read of any low word captures bits [47:32] of that
+counter into one capture register shared by every counter, and a read of any
+high word returns that capture register. Read the low word first.
+
+====== ================ ====== ===== =============================================
+Offset Name             Access Reset Description
+====== ================ ====== ===== =============================================
+0x00   ACCEPTED_LO      RO     0     stored records and heartbeats, bits [31:0]
+0x04   ACCEPTED_HI      RO     0     capture register, bits [47:32]
+0x08   REJECTED_LO      RO     0     rejected records, bits [31:0]
+0x0C   REJECTED_HI      RO     0     capture register
+0x10   DROPPED_LO       RO     0     dropped records, bits [31:0]
+0x14   DROPPED_HI       RO     0     capture register
+0x18   MAX_DEPTH        RO     0     [9:0] largest depth since reset or clear
+0x1C   reserved         RO     0
+====== ================ ====== ===== =============================================
+
+Requests that meet
+------------------
+
+=============================================== ==========================================================
+Case                                            Outcome
+=============================================== ==========================================================
+COUNTER_CLEAR and a counter event, same cycle   the clear wins; the event is not counted, and MAX_DEPTH
+                                                restarts from zero and tracks depth from the next cycle
+COMMIT and a shadow write                       cannot meet, because writes are taken one at a time;
+                                                a commit copies every shadow write accepted before it
+Read and write offered in the same cycle        the write is accepted first
+Read of a register that changes in that cycle   returns the value before the change
+HALT change during a sweep                      the effective mask changes, so the sweep restarts
+                                                from its current symbol
+Commit during a sweep                           the sweep restarts from its current symbol
+Stale set and HALT change in one cycle          one restart
+Second commit while COMMIT_PENDING is set       COMMIT_PENDING covers every op before the newer commit
+RESYNC and a record of that venue               the request applies to the first record whose
+                                                validation follows the write response
+Several venues accepted in the same cycle       equal stamps; conforming ones are issued lower venue first
+Sweep op and live op on one symbol              applied in issue order; the order between them is free
+=============================================== ==========================================================
+
+Error cases
+-----------
+
+================================================ =================================================
+Case                                             Outcome
+================================================ =================================================
+Symbol not below NUM_SYMBOLS                     rejected, counted
+Update crossing itself (bid not below ask)       rejected, counted
+Sequence number behind the expected one          rejected, counted
+Sequence number ahead of the expected one        stored with the gap marker, GAP bit set
+No room for a valid record                       dropped, counted, next stored entry gap-marked,
+                                                 GAP bit set
+Heartbeat with other flags or fields             other fields ignored
+Clear and heartbeat both set                     treated as a heartbeat
+Refused commit                                   COMMIT_ERROR set, nothing else changes
+Unmapped address, write to a read-only register  SLVERR, no effect, reads return zero
+``time_ns`` decreasing                           not allowed; ordering is then undefined
+================================================ =================================================
