@@ -5,11 +5,14 @@ interface gz_result_if #(
 );
   import gz_pkg::*;
 
+  // Early symbol for the last-value read, LOOKUP_LEAD cycles ahead of its result
+  logic lookup_valid;
+  symbol_t lookup_symbol;
+
   logic valid;
   op_t op;
   logic [RESULT_W-1:0] result;
-  market_flags_t flags;
 
-  modport source(output valid, output op, output result, output flags);
-  modport sink(input valid, input op, input result, input flags);
+  modport source(output lookup_valid, output lookup_symbol, output valid, output op, output result);
+  modport sink(input lookup_valid, input lookup_symbol, input valid, input op, input result);
 endinterface
