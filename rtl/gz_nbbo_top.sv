@@ -55,7 +55,8 @@ module gz_nbbo_top #(
 
   // Control and status
   gz_csr #(
-      .BUILD(BUILD)
+      .BUILD(BUILD),
+      .NUM_SYMBOLS(NUM_SYMBOLS)
   ) u_csr (
       .clk(clk),
       .rst_n(rst_n),
