@@ -1,0 +1,132 @@
+#!/usr/bin/env python3
+# Mutant line draw
+
+import argparse
+import csv
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Units and their files
+UNITS = {
+    "ingress": ["rtl/gz_ingress*.sv", "rtl/gz_pool*.sv"],
+    "sequencer": ["rtl/gz_sequencer.sv", "rtl/gz_seq_*.sv", "rtl/gz_issue*.sv"],
+    "quote_table": ["rtl/gz_quote_table.sv", "rtl/gz_table_*.sv"],
+    "consolidate_nbbo": ["rtl/gz_consolidate_nbbo.sv", "rtl/gz_nbbo_select.sv"],
+    "consolidate_montage": ["rtl/gz_consolidate_montage.sv", "rtl/gz_bitonic*.sv", "rtl/gz_montage_*.sv"],
+    "publisher": ["rtl/gz_publisher.sv", "rtl/gz_egress_fifo.sv", "rtl/gz_publish_*.sv"],
+    "csr": ["rtl/gz_csr*.sv"],
+    "venue_state": ["rtl/gz_venue_state.sv", "rtl/gz_sweep_*.sv"],
+}
+
+# Fixed operator list, first match on a line wins
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt_to_ge", r"(?<![->=])>(?![>=])", ">="),
+    ("plus_to_minus", r"(?<=\s)\+(?=\s)", "-"),
+    ("minus_to_plus", r"(?<=\s)-(?=\s)", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?=[a-z_(])", ""),
+    ("drop_invert", r"~(?=[a-z_(])", ""),
+]
+
+# Names that mark control logic
+CONTROL = re.compile(
+    r"valid|ready|take|pop|push|credit|pending|count|full|empty|state|commit|"
+    r"enable|grant|release|active|busy|pointer|head|tail|free|stall|slot|sweep|init|drop|reset|rst")
+
+SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|typedef|\.|end\b|begin\b|assert|cover|assume)")
+
+
+def candidates(unit: str) -> list[dict]:
+    rows = []
+    for pattern in UNITS[unit]:
+        for path in sorted(ROOT.glob(pattern)):
+            lines = path.read_text().splitlines()
+            for number, text in enumerate(lines, 1):
+                if SKIP.match(text) or not text.strip():
+                    continue
+                body = text.split("//")[0]
+                # Keep nonblocking assignments, mutate the expression side only
+                lhs, sep, rhs = body.partition("<=") if re.search(r"\s<=\s", body) and "always" not in body else ("", "", body)
+                for name, regex, replacement in OPERATORS:
+                    match = re.search(regex, rhs)
+                    if match:
+                        new_rhs = rhs[:match.start()] + replacement + rhs[match.end():]
+                        rows.append({
+                            "unit": unit,
+                            "file": str(path.relative_to(ROOT)),
+                            "line": number,
+                            "kind": "control" if CONTROL.search(body) else "data",
+                            "operator": name,
+                            "old": text.strip(),
+                            "new": (lhs + sep + new_rhs + text[len(body):]).strip(),
+                        })
+                        break
+    return rows
+
+
+def shuffled(rows: list[dict], seed: str) -> list[dict]:
+    # Draw with shuf so the order is reproducible from the seed
+    keys = "\n".join(str(index) for index in range(len(rows)))
+    order = subprocess.run(
+        ["bash", "-c", f"shuf --random-source=<(yes {seed})"], input=keys,
+        text=True, capture_output=True, check=True)
+    return [rows[int(index)] for index in order.stdout.split()]
+
+
+def main() -> None:
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", default="gebze")
+    parser.add_argument("--count", type=int, default=30)
+    args = parser.parse_args()
+
+    existing = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], row["line"]) for row in existing}
+
+    # Take control and data lines in turn, spreading over the units
+    per_unit = {unit: shuffled(candidates(unit), f"{args.seed}-{unit}") for unit in UNITS}
+    drawn: list[dict] = []
+    want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    while sum(want.values()) and any(per_unit.values()):
+        for unit in UNITS:
+            for kind in ("control", "data"):
+                if not want[kind]:
+                    continue
+                pool = per_unit[unit]
+                pick = next((row for row in pool if row["kind"] == kind
+                             and (row["file"], str(row["line"])) not in taken), None)
+                if pick:
+                    pool.remove(pick)
+                    taken.add((pick["file"], str(pick["line"])))
+                    drawn.append(pick)
+                    want[kind] -= 1
+            per_unit[unit] = [row for row in per_unit[unit] if row]
+
+    # Append the new rows to the table
+    start = len(existing)
+    with TABLE.open("a" if existing else "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        if not existing:
+            writer.writeheader()
+        for offset, row in enumerate(drawn):
+            row["id"] = f"M{start + offset + 1:02d}"
+            row["test"] = ""
+            writer.writerow(row)
+            print(f"drew {row['id']} {row['unit']} {row['kind']} {row['file']}:{row['line']} {row['operator']}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,49 @@
+#!/usr/bin/env python3
+# Formal proof runner
+
+import pathlib
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+WORK = ROOT / "build" / "formal"
+TIMEOUT_S = 1200
+
+
+def run(sby: pathlib.Path) -> tuple[str, float]:
+    # Run one proof in its own folder and read its final status
+    work = WORK / sby.parent.name
+    work.mkdir(parents=True, exist_ok=True)
+    start = time.monotonic()
+    try:
+        result = subprocess.run(
+            ["sby", "-f", "-d", str(work / sby.stem), str(sby)],
+            cwd=sby.parent, capture_output=True, text=True, timeout=TIMEOUT_S)
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", time.monotonic() - start
+    elapsed = time.monotonic() - start
+    status = (work / sby.stem / "status")
+    if status.exists() and status.read_text().split():
+        return status.read_text().split()[0], elapsed
+    tail = (result.stdout + result.stderr).strip().splitlines()[-3:]
+    return "ERROR " + " | ".join(tail), elapsed
+
+
+def main() -> int:
+    proofs = sorted(ROOT.glob("formal/*/*.sby"))
+    if not proofs:
+        print("formal: no proofs found")
+        return 1
+    failed = 0
+    for sby in proofs:
+        status, elapsed = run(sby)
+        ok = status == "PASS"
+        failed += not ok
+        print(f"formal: {sby.parent.name}/{sby.stem}: {status} ({elapsed:.0f} s)", flush=True)
+    print(f"{len(proofs) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
