@@ -107,7 +107,9 @@ Validation
 ~~~~~~~~~~
 
 Each venue keeps an expected sequence number. The first non-heartbeat record
-after reset, and the first after a RESYNC request for the venue, sets it. The
+after reset, and the first non-heartbeat record validated after the write
+response of a RESYNC request for the venue, sets it, whether or not the record
+is then rejected by a later check. Sequence arithmetic wraps at 64 bits. The
 checks are applied in this order to every non-heartbeat record:
 
 1. The sequence number is behind the expected one (``sequence < expected``).
@@ -121,8 +123,8 @@ checks are applied in this order to every non-heartbeat record:
 5. Otherwise the record is valid and is stored.
 
 A heartbeat is always valid, is never stored and does not touch the expected
-number. A valid record, heartbeat or not, refreshes the venue's liveness (see
-Staleness). A rejected record does not, so a venue whose numbering has gone
+number or a pending RESYNC. A valid record, heartbeat or not, refreshes the
+venue's liveness (see Staleness), also when it is then dropped. A rejected record does not, so a venue whose numbering has gone
 wrong turns stale instead of keeping its old quotes eligible.
 
 Gap marker
@@ -145,9 +147,12 @@ register, the venue's pool entries and a refill in flight. A venue's entries
 are always issued in the order they were accepted.
 
 A valid record is dropped when it cannot go to the reserved entries and either
-the spill register is occupied or the venue's pool entries plus the spill
-register would exceed POOL_LIMIT[v]. The spill register waits for a pool write
-slot, which is granted round-robin among venues, and for a free pool entry.
+the spill register is occupied or the venue's entries on the overflow path
+(spill register, pool entries and a refill in flight) would exceed
+POOL_LIMIT[v]. A venue whose egress is held therefore stores at most
+RESERVED_DEPTH + POOL_LIMIT[v] entries while the pool has room. The spill
+register waits for a pool write slot, which is granted round-robin among
+venues, so it waits at most NUM_VENUES cycles while a pool entry is free.
 Dropping never changes another venue's storage or timing.
 
 The venue's depth is the number of its stored entries that have not yet been
@@ -262,7 +267,8 @@ Effective mask
 ~~~~~~~~~~~~~~
 
 The effective mask is the active VENUE_MASK with the venues set in HALT and in
-the stale set removed. Every op carries the effective mask, tie rule, rank
+the stale set removed. A HALT write applies to every op issued from the fourth
+cycle after its write response. Every op carries the effective mask, tie rule, rank
 table and epoch that were current when it was issued.
 
 Egress
@@ -380,9 +386,9 @@ Sweep
 A sweep recomputes every symbol under the current effective mask. It starts
 after every accepted commit and every change of the effective mask. A start
 while a sweep runs restarts it from its current symbol, and the sweep ends
-once NUM_SYMBOLS sweep ops have been issued after the latest start. The first
-sweep begins at symbol 0, and each sweep continues from where the previous one
-stopped. A sweep op takes every eighth slot, writes nothing to the table and
+once NUM_SYMBOLS sweep ops have been issued after the latest start, so a
+sweep that starts at symbol p ends after symbol p - 1 and the next one begins
+at p again. The first sweep begins at symbol 0. A sweep op takes every eighth slot, writes nothing to the table and
 publishes like any other op. A commit or mask change during initialization
 starts no sweep, because the init ops cover every symbol. A mask change reaches
 all 8,192 symbols within 66,000 cycles.
@@ -408,7 +414,7 @@ Each venue's liveness time is set to ``time_ns`` when initialization finishes,
 and to the stamp of every valid record of the venue (heartbeats included). A
 venue is stale when the active STALE_TIMEOUT is nonzero and ``time_ns`` minus
 its liveness time is above STALE_TIMEOUT. The stale set follows that condition
-within four cycles. A stale venue is removed from the effective mask, which
+within four cycles, in both directions. A stale venue is removed from the effective mask, which
 starts a sweep, and becomes fresh again with its next valid record.
 
 Control port
