@@ -1,0 +1,829 @@
+#!/usr/bin/env python3
+# Ordering rules checker and figure report
+
+import bisect
+import os
+import sys
+from collections import defaultdict
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import gz_model as gz  # noqa: E402
+
+ENUMERATION_LIMIT = 200_000
+
+
+class CheckError(Exception):
+    pass
+
+
+class Undecided(Exception):
+    pass
+
+
+# Input files
+
+def read_lines(path):
+    if not os.path.exists(path):
+        raise CheckError("missing file %s" % path)
+    with open(path) as handle:
+        for number, raw in enumerate(handle, 1):
+            words = raw.split("#", 1)[0].split()
+            if words:
+                yield number, words
+
+
+def parse_response(word):
+    names = {"OKAY": gz.OKAY, "SLVERR": gz.SLVERR}
+    return names[word] if word in names else int(word, 0)
+
+
+class Run:
+    def __init__(self, directory):
+        self.directory = directory
+        with open(os.path.join(directory, "stim.txt")) as handle:
+            self.events, self.timeline = gz.parse_stim(handle.read())
+        self.mode = None
+        self.checks = []
+        self.baseline = None
+        self.build = None
+        self.num_symbols = gz.NUM_SYMBOLS
+        for number, words in read_lines(os.path.join(directory, "expect.txt")):
+            if words[0] == "MODE":
+                self.mode = words[1]
+            elif words[0] == "CHECK" and words[1] == "BUILD":
+                self.build = words[2]
+            elif words[0] == "CHECK" and words[1] == "SYMBOLS":
+                self.num_symbols = int(words[2])
+            elif words[0] == "CHECK":
+                self.checks.append(words[1:])
+            elif words[0] == "BASELINE":
+                self.baseline = os.path.normpath(os.path.join(directory, words[1]))
+            elif words[0] not in ("BEAT", "REG"):
+                raise CheckError("expect.txt line %d: unknown line %s" % (number, words[0]))
+        if self.mode not in ("exact", "rules"):
+            raise CheckError("expect.txt has no MODE line")
+        self.inits = []
+        self.accepts = []
+        self.egress = []
+        self.wdone = []
+        self.rdone = []
+        for number, words in read_lines(os.path.join(directory, "observed.txt")):
+            try:
+                kind = words[0]
+                if kind == "INIT":
+                    self.inits.append(int(words[1]))
+                elif kind == "ACCEPT":
+                    self.accepts.append((int(words[1]), int(words[2]), int(words[3]), int(words[4], 16)))
+                elif kind == "EGRESS":
+                    self.egress.append((int(words[1]), int(words[2], 16), len(words[2])))
+                elif kind in ("WDONE", "RDONE"):
+                    record = (int(words[1]), int(words[2], 16), int(words[3], 16), parse_response(words[4]))
+                    (self.wdone if kind == "WDONE" else self.rdone).append(record)
+                else:
+                    raise ValueError(kind)
+            except (ValueError, IndexError, KeyError):
+                raise CheckError("observed.txt line %d cannot be parsed: %s" % (number, " ".join(words)))
+        if self.build is None and self.egress:
+            self.build = "nbbo" if self.egress[0][2] <= 64 else "montage"
+        if self.build is None:
+            raise CheckError("build unknown: no CHECK BUILD line and no egress beat")
+
+
+# Report
+
+class Report:
+    def __init__(self):
+        self.failures = []
+
+    def fail(self, text):
+        if len(self.failures) < 50:
+            print("check: FAIL %s" % text)
+        self.failures.append(text)
+
+    def note(self, text):
+        print("check: %s" % text)
+
+
+# Stimulus against observation
+
+def align_cycles(run, report):
+    """Shift observed cycles onto the stimulus numbering."""
+    if any(e.kind == "RESET" for e in run.events):
+        raise CheckError("RESET in a checked case is not supported by check.py")
+    stim = sorted((e.cycle, e.args[0], e.args[1]) for e in run.events if e.kind == "BEAT")
+    seen = sorted((c, v, d) for c, v, _, d in run.accepts)
+    if len(stim) != len(seen):
+        report.fail("%d venue beats offered but %d accepted" % (len(stim), len(seen)))
+    offset = seen[0][0] - stim[0][0] if stim and seen else 0
+    if offset:
+        report.note("observed cycles are %d ahead of the stimulus and are shifted back" % offset)
+    run.accepts = [(c - offset, v, t, d) for c, v, t, d in run.accepts]
+    run.egress = [(c - offset, value, width) for c, value, width in run.egress]
+    run.wdone = [(c - offset,) + tuple(rest) for c, *rest in run.wdone]
+    run.rdone = [(c - offset,) + tuple(rest) for c, *rest in run.rdone]
+    stim_set = set(stim)
+    bad = 0
+    for cycle, venue, stamp, data in run.accepts:
+        if (cycle, venue, data) not in stim_set:
+            bad += 1
+            if bad <= 5:
+                report.fail("accept at cycle %d venue %d does not match the stimulus" % (cycle, venue))
+        elif stamp != run.timeline.at(cycle):
+            report.fail("accept at cycle %d venue %d has time %d, expected %d" % (
+                cycle, venue, stamp, run.timeline.at(cycle)))
+            break
+
+
+# Control timeline
+
+class Control:
+    def __init__(self, run, report):
+        writes = [e for e in run.events if e.kind == "WRITE"]
+        if len(writes) != len(run.wdone):
+            report.fail("%d writes offered but %d completed" % (len(writes), len(run.wdone)))
+        self.configs = [gz.Config()]
+        self.commits = []
+        self.halts = []
+        self.resyncs = []
+        self.clears = []
+        self.gap_clears = []
+        shadow = gz.Config()
+        for event, done in zip(writes, run.wdone):
+            address, data, strb, _ = event.args
+            done_cycle = done[0]
+            if done[1] & 0xFFC != address & 0xFFC:
+                report.fail("write completion order differs at address %03x" % address)
+            address &= 0xFFC
+            data &= 0xFFFFFFFF
+            action = data & gz.strobe_mask(strb)
+            if gz.SHADOW_BASE <= address < gz.SHADOW_BASE + 0x200:
+                if shadow.locate(address - gz.SHADOW_BASE) is not None:
+                    shadow.write(address - gz.SHADOW_BASE, data, strb)
+            elif address == gz.REG_COMMIT and action & 1:
+                if shadow.acceptable():
+                    self.configs.append(shadow.copy())
+                    self.commits.append((event.cycle, done_cycle))
+            elif address == gz.REG_HALT:
+                previous = self.halts[-1][2] if self.halts else 0
+                self.halts.append((event.cycle, done_cycle, gz.apply_strobe(previous, data, strb) & 0xFFFF))
+            elif address == gz.REG_RESYNC:
+                self.resyncs.append((done_cycle + 1, action & 0xFFFF))
+            elif address == gz.REG_COUNTER_CLEAR:
+                self.clears.append((done_cycle, action & 0xFFFF))
+            elif address == gz.REG_GAP:
+                self.gap_clears.append((done_cycle, action & 0xFFFF))
+
+    def timeout_at(self, cycle):
+        config = self.configs[0]
+        for k, (start, _) in enumerate(self.commits):
+            if start <= cycle:
+                config = self.configs[k + 1]
+        return config.stale_timeout
+
+
+# Mask phases
+
+def mask_phases(run, control, ingress, last_cycle):
+    """Return phases (start, must_by, halt, stale) in time order."""
+    changes = [(start, done + 2, "halt", value) for start, done, value in control.halts]
+    if any(config.stale_timeout for config in control.configs):
+        refresh = [dict() for _ in range(gz.NUM_VENUES)]
+        for venue in range(gz.NUM_VENUES):
+            for cycle, stamp in ingress.refresh[venue]:
+                refresh[venue][cycle] = stamp
+        live = [run.timeline.at(0)] * gz.NUM_VENUES
+        stale = 0
+        for cycle in range(0, last_cycle + 1):
+            now = run.timeline.at(cycle)
+            timeout = control.timeout_at(cycle)
+            value = 0
+            for venue in range(gz.NUM_VENUES):
+                if cycle in refresh[venue]:
+                    live[venue] = refresh[venue][cycle]
+                if timeout and now - live[venue] > timeout:
+                    value |= 1 << venue
+            if value != stale:
+                fresh = stale & ~value
+                changes.append((cycle, cycle + (16 if fresh else 4), "stale", value))
+                stale = value
+    changes.sort(key=lambda change: change[0])
+    phases = [(-1, -1, 0, 0)]
+    halt, stale = 0, 0
+    for start, must_by, kind, value in changes:
+        if kind == "halt":
+            halt = value
+        else:
+            stale = value
+        phases.append((start, must_by, halt, stale))
+    return phases
+
+
+# Consolidation against observation
+
+def nbbo_feasible(result, candidates, mask, config):
+    tie, rank = config.tie_rule, config.rank
+
+    def bid_ok(venue, quote):
+        return gz.bid_eligible(venue, quote, mask)
+
+    def ask_ok(venue, quote):
+        return gz.ask_eligible(venue, quote, mask)
+
+    if result.bid_valid:
+        b = result.bid_venue
+        bid_options = [(b, q) for q in candidates[b] if bid_ok(b, q)
+                       and q.bid_price == result.bid_price and q.bid_size == result.bid_size]
+    else:
+        bid_options = [(None, None)]
+    if result.ask_valid:
+        a = result.ask_venue
+        ask_options = [(a, q) for q in candidates[a] if ask_ok(a, q)
+                       and q.ask_price == result.ask_price and q.ask_size == result.ask_size]
+    else:
+        ask_options = [(None, None)]
+    for b, qb in bid_options:
+        bid_best = gz.bid_key(b, qb, tie, rank) if qb else None
+        for a, qa in ask_options:
+            if a is not None and a == b and qa != qb:
+                continue
+            ask_best = gz.ask_key(a, qa, tie, rank) if qa else None
+
+            def quiet(venue, quote):
+                if venue != b and bid_ok(venue, quote):
+                    if bid_best is None or gz.bid_key(venue, quote, tie, rank) < bid_best:
+                        return False
+                if venue != a and ask_ok(venue, quote):
+                    if ask_best is None or gz.ask_key(venue, quote, tie, rank) < ask_best:
+                        return False
+                return True
+
+            feasible = True
+            for venue in range(gz.NUM_VENUES):
+                if venue == b:
+                    options = [qb]
+                elif venue == a:
+                    options = [qa]
+                else:
+                    options = candidates[venue]
+                if not any(quiet(venue, q) for q in options):
+                    feasible = False
+                    break
+            if feasible:
+                return True
+    return False
+
+
+def montage_shape_ok(levels, descending):
+    filled = [level for level in levels if level[2]]
+    if any(level[2] == 0 and level != gz.EMPTY_LEVEL for level in levels):
+        return False
+    if levels[:len(filled)] != tuple(filled):
+        return False
+    prices = [level[0] for level in filled]
+    ordered = sorted(set(prices), reverse=descending)
+    masks = 0
+    for level in filled:
+        if masks & level[2] or level[1] == 0:
+            return False
+        masks |= level[2]
+    return prices == ordered
+
+
+def montage_feasible(result, candidates, mask):
+    bids, asks = result
+    if not montage_shape_ok(bids, True) or not montage_shape_ok(asks, False):
+        return False
+    bid_full = all(level[2] for level in bids)
+    ask_full = all(level[2] for level in asks)
+    options = []
+    for venue in range(gz.NUM_VENUES):
+        bid_level = next((i for i, level in enumerate(bids) if level[2] >> venue & 1), None)
+        ask_level = next((i for i, level in enumerate(asks) if level[2] >> venue & 1), None)
+        choices = set()
+        for q in candidates[venue]:
+            bid_in = gz.bid_eligible(venue, q, mask)
+            ask_in = gz.ask_eligible(venue, q, mask)
+            if bid_level is None:
+                if bid_in and not (bid_full and q.bid_price < bids[-1][0]):
+                    continue
+                bid_part = None
+            else:
+                if not bid_in or q.bid_price != bids[bid_level][0]:
+                    continue
+                bid_part = (bid_level, q.bid_size)
+            if ask_level is None:
+                if ask_in and not (ask_full and q.ask_price > asks[-1][0]):
+                    continue
+                ask_part = None
+            else:
+                if not ask_in or q.ask_price != asks[ask_level][0]:
+                    continue
+                ask_part = (ask_level, q.ask_size)
+            choices.add((bid_part, ask_part))
+        if not choices:
+            return False
+        options.append(sorted(choices, key=repr))
+    targets = [level[1] for level in bids] + [level[1] for level in asks]
+    order = sorted(range(gz.NUM_VENUES), key=lambda v: len(options[v]))
+    steps = [0]
+
+    def search(position, sums):
+        steps[0] += 1
+        if steps[0] > ENUMERATION_LIMIT:
+            raise Undecided("montage enumeration past %d steps" % ENUMERATION_LIMIT)
+        if position == len(order):
+            return sums == targets
+        for bid_part, ask_part in options[order[position]]:
+            trial = list(sums)
+            if bid_part:
+                trial[bid_part[0]] += bid_part[1]
+            if ask_part:
+                trial[gz.LEVELS + ask_part[0]] += ask_part[1]
+            if all(trial[i] <= targets[i] for i in range(len(targets))) and search(position + 1, trial):
+                return True
+        return False
+
+    return search(0, [0] * len(targets))
+
+
+def feasible(build, result, candidates, mask, config):
+    if build == "nbbo":
+        return nbbo_feasible(result, candidates, mask, config)
+    return montage_feasible(result, candidates, mask)
+
+
+# Checker
+
+class Checker:
+    def __init__(self, run, report):
+        self.run = run
+        self.report = report
+        self.build = run.build
+        self.conforming = 0
+        self.exact_drops = {}
+        for check in run.checks:
+            if check[0] == "CONFORMING":
+                self.conforming = int(check[1], 16)
+            if check[0] == "DROPS":
+                self.exact_drops[int(check[1])] = int(check[2])
+
+    def check(self):
+        run, report = self.run, self.report
+        align_cycles(run, report)
+        self.control = Control(run, report)
+        self.ingress = gz.IngressRun([(c, v, t, d) for c, v, t, d in run.accepts],
+                                     self.control.resyncs, run.num_symbols)
+        self.entries = self.ingress.entries
+        self.decode_egress()
+        self.check_epochs()
+        self.match_entries()
+        self.read_counters()
+        self.check_drops()
+        self.index_entries()
+        last_cycle = max([c for c, _, _ in run.egress] + [c for c, _, _, _ in run.accepts] + [0])
+        self.phases = mask_phases(run, self.control, self.ingress, last_cycle)
+        self.check_results()
+        self.check_suppression()
+        self.figures()
+
+    # Beats
+
+    def decode_egress(self):
+        self.beats = []
+        width = gz.BEAT_BITS[self.build] // 4
+        for position, (cycle, value, digits) in enumerate(self.run.egress):
+            if digits > width:
+                self.report.fail("egress beat %d has %d hex digits, more than %d" % (position, digits, width))
+            beat = gz.decode_beat(self.build, value)
+            self.beats.append((cycle, beat))
+            if beat.sequence != position:
+                self.report.fail("beat %d has sequence %d" % (position, beat.sequence))
+            if beat.reserved:
+                self.report.fail("beat %d has reserved bits set" % position)
+            live = bool(beat.flags & gz.FLAG_LIVE)
+            sweep = bool(beat.flags & gz.FLAG_SWEEP)
+            if live == sweep:
+                self.report.fail("beat %d has live %d and sweep %d" % (position, live, sweep))
+            if sweep and (beat.cause or beat.stamp or beat.flags & gz.FLAG_GAP):
+                self.report.fail("sweep beat %d has a cause, stamp or gap flag" % position)
+            if beat.symbol >= self.run.num_symbols:
+                self.report.fail("beat %d has symbol %d" % (position, beat.symbol))
+            market = gz.market_flags(self.build, beat.result)
+            if beat.flags & 0x0F != market:
+                self.report.fail("beat %d flags %02x disagree with its prices" % (position, beat.flags))
+            if self.build == "nbbo":
+                r = beat.result
+                if (not r.bid_valid and (r.bid_price or r.bid_size or r.bid_venue)) or \
+                        (not r.ask_valid and (r.ask_price or r.ask_size or r.ask_venue)):
+                    self.report.fail("beat %d has fields on an invalid side" % position)
+        self.report.note("%d egress beats" % len(self.beats))
+
+    def check_epochs(self):
+        commits = self.control.commits
+        previous = 0
+        for position, (cycle, beat) in enumerate(self.beats):
+            if beat.epoch < previous:
+                self.report.fail("beat %d has epoch %d after epoch %d" % (position, beat.epoch, previous))
+            previous = beat.epoch
+            if beat.epoch > len(commits):
+                self.report.fail("beat %d has epoch %d but only %d commits" % (position, beat.epoch, len(commits)))
+            elif beat.epoch and cycle <= commits[beat.epoch - 1][0]:
+                self.report.fail("beat %d of epoch %d leaves before its commit" % (position, beat.epoch))
+        for cycle, address, data, _ in self.run.rdone:
+            done = sum(1 for _, d in commits if d < cycle)
+            started = sum(1 for s, _ in commits if s <= cycle)
+            if address & 0xFFC == gz.REG_EPOCH and not done <= data <= started:
+                self.report.fail("EPOCH read at cycle %d is %d, expected %d to %d" % (cycle, data, done, started))
+            if address & 0xFFC == gz.REG_STATUS and not data & gz.STATUS_COMMIT_PENDING:
+                late = [p for p, (c, b) in enumerate(self.beats) if c > cycle and b.epoch < done]
+                if late:
+                    self.report.fail("beat %d of an old epoch leaves after COMMIT_PENDING read clear at cycle %d"
+                                     % (late[0], cycle))
+
+    def match_entries(self):
+        pointer = [0] * gz.NUM_VENUES
+        self.beat_entry = [None] * len(self.beats)
+        self.published = [[] for _ in range(gz.NUM_VENUES)]
+        stamp_bits = 16 if self.build == "nbbo" else 64
+        last_conforming = None
+        for position, (cycle, beat) in enumerate(self.beats):
+            if not beat.flags & gz.FLAG_LIVE:
+                continue
+            venue = beat.cause
+            entries = self.entries[venue]
+            k = pointer[venue]
+            while k < len(entries) and not (
+                    entries[k].symbol == beat.symbol
+                    and entries[k].stamp & ((1 << stamp_bits) - 1) == beat.stamp
+                    and entries[k].cycle < cycle):
+                k += 1
+            if k == len(entries):
+                self.report.fail("beat %d (venue %d symbol %d stamp %x) matches no later entry of its venue"
+                                 % (position, venue, beat.symbol, beat.stamp))
+                continue
+            pointer[venue] = k + 1
+            self.beat_entry[position] = entries[k]
+            self.published[venue].append((position, k))
+            if self.conforming >> venue & 1:
+                key = (entries[k].stamp, venue)
+                if last_conforming and key < last_conforming[0]:
+                    self.report.fail("beat %d of conforming venue %d (stamp %d) follows beat %d with stamp %d"
+                                     % (position, venue, key[0], last_conforming[1], last_conforming[0][0]))
+                last_conforming = (key, position)
+
+    # Counters and drops
+
+    def read_counters(self):
+        self.counters = {}
+        capture = 0
+        clears = self.control.clears
+        for cycle, address, data, response in self.run.rdone:
+            if not gz.COUNTER_BASE <= address < gz.COUNTER_BASE + gz.COUNTER_STRIDE * gz.NUM_VENUES:
+                continue
+            venue, offset = divmod(address - gz.COUNTER_BASE, gz.COUNTER_STRIDE)
+            if offset in (gz.CNT_ACCEPTED, gz.CNT_REJECTED, gz.CNT_DROPPED):
+                capture = (cycle, venue, offset, data)
+            elif offset - 4 in (gz.CNT_ACCEPTED, gz.CNT_REJECTED, gz.CNT_DROPPED) and capture:
+                if capture[1:3] == (venue, offset - 4):
+                    cleared = any(c >> venue & 1 for _, c in clears)
+                    if not cleared:
+                        self.counters[(venue, offset - 4)] = (capture[0], data << 32 | capture[3])
+            elif offset == gz.CNT_MAX_DEPTH:
+                self.counters[(venue, gz.CNT_MAX_DEPTH)] = (cycle, data)
+        offered = [0] * gz.NUM_VENUES
+        last_accept = [-1] * gz.NUM_VENUES
+        for cycle, venue, _, _ in self.run.accepts:
+            offered[venue] += 1
+            last_accept[venue] = max(last_accept[venue], cycle)
+        self.dropped = [None] * gz.NUM_VENUES
+        for venue in range(gz.NUM_VENUES):
+            reads = [self.counters.get((venue, o)) for o in (gz.CNT_ACCEPTED, gz.CNT_REJECTED, gz.CNT_DROPPED)]
+            if None in reads or any(r[0] < last_accept[venue] + 20 for r in reads):
+                continue
+            accepted, rejected, dropped = (r[1] for r in reads)
+            self.dropped[venue] = dropped
+            valid = len(self.entries[venue]) + self.ingress.heartbeats[venue]
+            if accepted + rejected + dropped != offered[venue]:
+                self.report.fail("venue %d counters %d + %d + %d do not add up to %d beats"
+                                 % (venue, accepted, rejected, dropped, offered[venue]))
+            if rejected != self.ingress.rejected[venue]:
+                self.report.fail("venue %d REJECTED is %d, expected %d" % (venue, rejected, self.ingress.rejected[venue]))
+            if accepted + dropped != valid:
+                self.report.fail("venue %d ACCEPTED + DROPPED is %d, expected %d" % (venue, accepted + dropped, valid))
+            depth = self.counters.get((venue, gz.CNT_MAX_DEPTH))
+            if depth and self.entries[venue] and accepted > self.ingress.heartbeats[venue] and depth[1] == 0:
+                self.report.fail("venue %d MAX_DEPTH is zero after stored entries" % venue)
+
+    def check_drops(self):
+        """Mark each entry stored, dropped or maybe dropped from the gap flags."""
+        self.status = []
+        for venue in range(gz.NUM_VENUES):
+            entries = self.entries[venue]
+            dropped = self.dropped[venue]
+            status = ["stored" if dropped == 0 else "maybe"] * len(entries)
+            if dropped is None and entries:
+                self.report.note("venue %d has no counter read after its traffic, so its drops are unknown" % venue)
+            mandatory = 0
+            previous = -1
+            for position, k in self.published[venue] + [(None, len(entries))]:
+                between = range(previous + 1, k)
+                noted = [j for j in between if entries[j].gap_sequence]
+                own_note = k < len(entries) and entries[k].gap_sequence
+                # A stored entry after a noted gap would publish, so the rest of the run was dropped.
+                if noted:
+                    for j in range(noted[0], k):
+                        status[j] = "dropped"
+                    mandatory += k - noted[0]
+                if position is not None:
+                    status[k] = "stored"
+                    gap_flag = bool(self.beats[position][1].flags & gz.FLAG_GAP)
+                    if not gap_flag and (noted or own_note):
+                        self.report.fail("beat %d of venue %d lacks the gap flag after a sequence gap"
+                                         % (position, venue))
+                    elif not gap_flag:
+                        for j in between:
+                            status[j] = "stored"
+                    elif not noted and not own_note:
+                        if not len(between):
+                            self.report.fail("beat %d of venue %d has the gap flag without a gap"
+                                             % (position, venue))
+                        mandatory += 1
+                previous = k
+            possible = status.count("maybe") + status.count("dropped")
+            if dropped is not None and not mandatory <= dropped <= possible:
+                self.report.fail("venue %d DROPPED is %d but its gap flags allow %d to %d"
+                                 % (venue, dropped, mandatory, possible))
+            self.status.append(status)
+        for venue, count in self.exact_drops.items():
+            if self.dropped[venue] != count:
+                self.report.fail("venue %d dropped %s records, expected %d" % (venue, self.dropped[venue], count))
+
+    def index_entries(self):
+        self.by_symbol = [defaultdict(list) for _ in range(gz.NUM_VENUES)]
+        self.cycles = []
+        self.stamps = []
+        self.positions = []
+        for venue in range(gz.NUM_VENUES):
+            for entry in self.entries[venue]:
+                self.by_symbol[venue][entry.symbol].append(entry.index)
+            self.cycles.append([e.cycle for e in self.entries[venue]])
+            self.stamps.append([e.stamp for e in self.entries[venue]])
+            self.positions.append([p for p, _ in self.published[venue]])
+
+    # Results
+
+    def chain(self, venue, symbol, limit):
+        """Possible column values from the entries of the symbol below index limit."""
+        indexes = self.by_symbol[venue].get(symbol, [])
+        values = []
+        k = bisect.bisect_left(indexes, limit) - 1
+        while k >= 0:
+            index = indexes[k]
+            state = self.status[venue][index]
+            if state != "dropped":
+                values.append(self.entries[venue][index].quote)
+                if state == "stored":
+                    return values
+            k -= 1
+        values.append(None)
+        return values
+
+    def candidates(self, position, cycle, symbol, own):
+        columns = []
+        for venue in range(gz.NUM_VENUES):
+            if own is not None and venue == own.venue:
+                columns.append([own.quote])
+                continue
+            published = self.published[venue]
+            slot = bisect.bisect_left(self.positions[venue], position)
+            low = published[slot - 1][1] + 1 if slot > 0 else 0
+            high = published[slot][1] if slot < len(published) else len(self.entries[venue])
+            high = min(high, bisect.bisect_left(self.cycles[venue], cycle - 2))
+            if own is not None and self.conforming >> venue & 1 and self.conforming >> own.venue & 1:
+                if venue < own.venue:
+                    bound = bisect.bisect_right(self.stamps[venue], own.stamp)
+                else:
+                    bound = bisect.bisect_left(self.stamps[venue], own.stamp)
+                low, high = max(low, bound), min(high, bound)
+            if high < low:
+                high = low
+            values = self.chain(venue, symbol, low)
+            indexes = self.by_symbol[venue].get(symbol, [])
+            for k in range(bisect.bisect_left(indexes, low), bisect.bisect_left(indexes, high)):
+                if self.status[venue][indexes[k]] != "dropped":
+                    values.append(self.entries[venue][indexes[k]].quote)
+            columns.append(list(dict.fromkeys(values)))
+        return columns
+
+    def check_results(self):
+        phases = self.phases
+        current = 0
+        configs = self.control.configs
+        failed = 0
+        for position, (cycle, beat) in enumerate(self.beats):
+            if beat.epoch >= len(configs):
+                continue
+            own = self.beat_entry[position]
+            if beat.flags & gz.FLAG_LIVE and own is None:
+                continue
+            config = configs[beat.epoch]
+            columns = self.candidates(position, cycle, beat.symbol, own)
+            lower = current
+            if own is not None:
+                while lower + 1 < len(phases) and phases[lower + 1][1] < own.cycle:
+                    lower += 1
+            chosen = None
+            p = lower
+            try:
+                while p < len(phases) and (p == lower or phases[p][0] <= cycle):
+                    mask = gz.effective_mask(config, phases[p][2], phases[p][3])
+                    if feasible(self.build, beat.result, columns, mask, config):
+                        chosen = p
+                        break
+                    p += 1
+            except Undecided as reason:
+                self.report.fail("beat %d could not be decided: %s" % (position, reason))
+                continue
+            if chosen is None:
+                failed += 1
+                if failed <= 10:
+                    mask = gz.effective_mask(config, phases[lower][2], phases[lower][3])
+                    self.report.fail("beat %d (symbol %d, %s) is not the consolidation of any allowed row; "
+                                     "mask %04x, expected for one row %s" % (
+                                         position, beat.symbol,
+                                         "venue %d" % own.venue if own else "sweep", mask,
+                                         gz.consolidate(self.build, [c[0] for c in columns], mask, config)))
+                continue
+            current = chosen
+        self.final_phase = current
+
+    def check_suppression(self):
+        last = {}
+        empty = gz.empty_result(self.build)
+        for position, (cycle, beat) in enumerate(self.beats):
+            if not beat.flags & gz.FLAG_GAP and last.get(beat.symbol, empty) == beat.result:
+                self.report.fail("beat %d repeats the last result of symbol %d without a gap flag"
+                                 % (position, beat.symbol))
+            last[beat.symbol] = beat.result
+        self.last_result = last
+        if not any(check[0] == "FINAL" for check in self.run.checks):
+            return
+        config = self.control.configs[-1]
+        phase = self.phases[-1]
+        mask = gz.effective_mask(config, phase[2], phase[3])
+        symbols = set()
+        for venue in range(gz.NUM_VENUES):
+            symbols.update(self.by_symbol[venue])
+        wrong = 0
+        for symbol in sorted(symbols):
+            columns = [list(dict.fromkeys(self.chain(v, symbol, len(self.entries[v])))) for v in range(gz.NUM_VENUES)]
+            if not feasible(self.build, last.get(symbol, empty), columns, mask, config):
+                wrong += 1
+                if wrong <= 5:
+                    self.report.fail("symbol %d ends with a result that differs from its final row" % symbol)
+        self.report.note("final rows checked for %d symbols" % len(symbols))
+
+    # Figures
+
+    def latencies(self):
+        worst = defaultdict(int)
+        for position, (cycle, beat) in enumerate(self.beats):
+            entry = self.beat_entry[position]
+            if entry is not None:
+                worst[entry.venue] = max(worst[entry.venue], cycle - entry.cycle)
+        return worst
+
+    def figures(self):
+        run, report = self.run, self.report
+        target = gz.LATENCY_TARGET[self.build]
+        for check in run.checks:
+            name = check[0]
+            if name == "LATENCY":
+                limit = int(check[1])
+                worst = max(self.latencies().values(), default=None)
+                if worst is None:
+                    report.fail("no live beat to measure latency on")
+                else:
+                    report.note("latency: worst %d cycles, target %d" % (worst, limit))
+                    if worst > limit:
+                        report.fail("latency %d cycles is above %d" % (worst, limit))
+            elif name == "NODROP":
+                for venue in range(gz.NUM_VENUES):
+                    if self.entries[venue] and self.dropped[venue] is None:
+                        report.fail("venue %d has no counter read, so drops cannot be checked" % venue)
+                    elif self.dropped[venue]:
+                        report.fail("venue %d dropped %d records" % (venue, self.dropped[venue]))
+            elif name == "THROUGHPUT":
+                self.throughput(int(check[1]), target)
+            elif name == "ISOLATION":
+                self.isolation(int(check[1]), int(check[2]), float(check[3]), int(check[4]), int(check[5]))
+            elif name == "SWEEP":
+                self.sweep(int(check[1]), int(check[2]))
+            elif name == "DROPSUM":
+                mask, low, high = int(check[1], 16), int(check[2]), int(check[3])
+                values = [self.dropped[v] for v in range(gz.NUM_VENUES) if mask >> v & 1]
+                if None in values:
+                    report.fail("DROPSUM needs every counter read")
+                else:
+                    report.note("dropped records of venues %04x: %d (allowed %d to %d)" % (mask, sum(values), low, high))
+                    if not low <= sum(values) <= high:
+                        report.fail("dropped sum %d is outside %d to %d" % (sum(values), low, high))
+            elif name not in ("CONFORMING", "DROPS", "FINAL"):
+                raise CheckError("unknown check %s" % name)
+
+    def throughput(self, updates, target):
+        stored = sum(len(e) for e in self.entries)
+        if not self.beats or not self.run.accepts:
+            self.report.fail("throughput: no traffic observed")
+            return
+        first = min(c for c, _, _, _ in self.run.accepts)
+        last_accept = max(c for c, _, _, _ in self.run.accepts)
+        last_beat = self.beats[-1][0]
+        rate = updates / (last_beat - first + 1)
+        tail = last_beat - last_accept
+        self.report.note("throughput: %d updates, %d stored, %.4f updates per cycle from first accept "
+                         "to last beat, last beat %d cycles after last accept" % (updates, stored, rate, tail))
+        if stored != updates:
+            self.report.fail("throughput: %d of %d updates were stored" % (stored, updates))
+        if tail > 2 * target:
+            self.report.fail("throughput: last beat is %d cycles after the last accept, above %d"
+                             % (tail, 2 * target))
+
+    def isolation(self, loaded_venue, bound, fraction, start, stop):
+        loaded = self.latencies()
+        if not self.run.baseline:
+            self.report.fail("isolation: no BASELINE line")
+            return
+        try:
+            base_run = Run(self.run.baseline)
+            base_checker = Checker(base_run, Report())
+            base_checker.check()
+        except (CheckError, OSError) as reason:
+            self.report.fail("isolation: baseline %s cannot be read: %s" % (self.run.baseline, reason))
+            return
+        baseline = base_checker.latencies()
+        for venue in range(gz.NUM_VENUES):
+            if venue == loaded_venue or not self.conforming >> venue & 1:
+                continue
+            if venue not in loaded or venue not in baseline:
+                self.report.fail("isolation: venue %d has no latency in both runs" % venue)
+                continue
+            self.report.note("isolation: venue %d worst latency %d loaded, %d baseline" % (
+                venue, loaded[venue], baseline[venue]))
+            if loaded[venue] > baseline[venue] + bound:
+                self.report.fail("isolation: venue %d worst latency %d is more than %d above %d"
+                                 % (venue, loaded[venue], bound, baseline[venue]))
+        window_start = start + 200
+        slots = stop - window_start
+        served = sum(1 for p, (c, b) in enumerate(self.beats)
+                     if window_start <= c < stop and self.beat_entry[p] is not None
+                     and self.beat_entry[p].venue == loaded_venue)
+        share = served / slots
+        self.report.note("isolation: venue %d got %.4f of slots, target %.2f" % (loaded_venue, share, fraction))
+        if share < fraction:
+            self.report.fail("isolation: venue %d got %.4f of slots, below %.2f" % (loaded_venue, share, fraction))
+
+    def sweep(self, commit_cycle, limit):
+        touched = set()
+        for venue in range(gz.NUM_VENUES):
+            for entry in self.entries[venue]:
+                if entry.cycle >= commit_cycle - 50:
+                    touched.add(entry.symbol)
+        swept = {}
+        for cycle, beat in self.beats:
+            if beat.flags & gz.FLAG_SWEEP and cycle > commit_cycle:
+                swept[beat.symbol] = cycle
+        missing = [s for s in range(self.run.num_symbols) if s not in swept and s not in touched]
+        if missing:
+            self.report.fail("sweep: %d symbols without live traffic show no sweep beat, first %d"
+                             % (len(missing), missing[0]))
+        if not swept:
+            self.report.fail("sweep: no sweep beat after the commit")
+            return
+        span = max(swept.values()) - commit_cycle
+        self.report.note("sweep: %d sweep beats, last %d cycles after the commit, target %d"
+                         % (len(swept), span, limit))
+        if span > limit:
+            self.report.fail("sweep: last sweep beat %d cycles after the commit, above %d" % (span, limit))
+
+
+def main():
+    if len(sys.argv) != 2:
+        print("usage: check.py CASE_DIR")
+        return 2
+    report = Report()
+    try:
+        run = Run(sys.argv[1])
+        print("check: %s, %s build, %s mode" % (sys.argv[1], run.build, run.mode))
+        Checker(run, report).check()
+    except CheckError as reason:
+        report.fail(str(reason))
+    if report.failures:
+        print("check: FAILED with %d errors" % len(report.failures))
+        return 1
+    print("check: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,880 @@
+#!/usr/bin/env python3
+# Top-level case generator
+
+import argparse
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import gz_model as gz  # noqa: E402
+
+T0 = 1_000_000
+STEP = 2
+BOTH = ("nbbo", "montage")
+NBBO = ("nbbo",)
+CASES = {}
+
+
+def case(builds, mode):
+    def register(function):
+        CASES[function.__name__] = (builds, mode, function)
+        return function
+    return register
+
+
+class Case:
+    def __init__(self, name, build, seed, num_symbols):
+        self.name = name
+        self.build = build
+        self.num_symbols = num_symbols
+        self.rng = random.Random("%s:%d" % (name, seed))
+        self.timeline = gz.TimeLine(T0, STEP)
+        self.events = []
+        self.sequence = [1 + 1000 * v for v in range(gz.NUM_VENUES)]
+        self.beat_cycles = set()
+        self.checks = []
+        self.regs = []
+        self.end_cycle = None
+        self.baseline = None
+
+    # Venue beats
+
+    def beat(self, cycle, venue, value):
+        if (venue, cycle) in self.beat_cycles:
+            raise ValueError("%s: venue %d has two beats at cycle %d" % (self.name, venue, cycle))
+        self.beat_cycles.add((venue, cycle))
+        self.events.append(gz.Event("BEAT", cycle, (venue, value)))
+
+    def next_sequence(self, venue, sequence):
+        if sequence is None:
+            sequence = self.sequence[venue]
+        self.sequence[venue] = sequence + 1
+        return sequence
+
+    def update(self, cycle, venue, symbol, bid_price, bid_size, ask_price, ask_size, sequence=None):
+        sequence = self.next_sequence(venue, sequence)
+        self.beat(cycle, venue, gz.encode_record(symbol, sequence, bid_price, ask_price,
+                                                 bid_size, ask_size))
+
+    def clear(self, cycle, venue, symbol, sequence=None, bid_price=0, ask_price=0):
+        sequence = self.next_sequence(venue, sequence)
+        self.beat(cycle, venue, gz.encode_record(symbol, sequence, bid_price, ask_price,
+                                                 clear=True))
+
+    def heartbeat(self, cycle, venue, **fields):
+        self.beat(cycle, venue, gz.encode_record(heartbeat=True, **{
+            "symbol": 0, "sequence": 0, **fields}))
+
+    def random_quote(self, cycle, venue, symbol, spread=20):
+        bid = 10_000 + self.rng.randrange(-spread, spread)
+        ask = bid + self.rng.randrange(1, 8)
+        bid_size = self.rng.randrange(1, 500) if self.rng.random() > 0.05 else 0
+        ask_size = self.rng.randrange(1, 500) if self.rng.random() > 0.05 else 0
+        self.update(cycle, venue, symbol, bid, bid_size, ask, ask_size)
+
+    # Control port
+
+    def write(self, cycle, address, data, strb=None, slverr=False):
+        self.events.append(gz.Event("WRITE", cycle, (address, data, 0xF if strb is None else strb, slverr)))
+
+    def read(self, cycle, address, expected=0, mask=0, slverr=False):
+        self.events.append(gz.Event("READ", cycle, (address, expected, mask, slverr)))
+
+    def configure(self, cycle, commit=True, **values):
+        """Write shadow registers on consecutive cycles, then COMMIT."""
+        offsets = {"mask": gz.CFG_MASK, "tie_rule": gz.CFG_TIE, "stale_timeout": gz.CFG_STALE,
+                   "rank": gz.CFG_RANK, "share": gz.CFG_SHARE, "credit_max": gz.CFG_CREDIT,
+                   "pool_limit": gz.CFG_POOL}
+        for name, value in values.items():
+            if isinstance(value, dict):
+                for venue, item in value.items():
+                    self.write(cycle, gz.SHADOW_BASE + offsets[name] + 4 * venue, item)
+                    cycle += 1
+            else:
+                self.write(cycle, gz.SHADOW_BASE + offsets[name], value)
+                cycle += 1
+        if commit:
+            self.write(cycle, gz.REG_COMMIT, 1)
+            cycle += 1
+        return cycle
+
+    def ready(self, cycle, value):
+        self.events.append(gz.Event("READY", cycle, (value,)))
+
+    def ready_random(self, cycle, percent, seed):
+        self.events.append(gz.Event("READYRAND", cycle, (percent, seed)))
+
+    def read_counters(self, cycle):
+        """Read every counter with nothing compared, for check.py."""
+        for venue in range(gz.NUM_VENUES):
+            base = gz.COUNTER_BASE + gz.COUNTER_STRIDE * venue
+            for offset in (gz.CNT_ACCEPTED, gz.CNT_REJECTED, gz.CNT_DROPPED):
+                self.read(cycle, base + offset)
+                self.read(cycle, base + offset + 4)
+            self.read(cycle, base + gz.CNT_MAX_DEPTH)
+        self.read(cycle, gz.REG_GAP)
+        self.read(cycle, gz.REG_STATUS)
+        return cycle
+
+    def read_status_every(self, start, stop, period):
+        for cycle in range(start, stop, period):
+            self.read(cycle, gz.REG_STATUS)
+            self.read(cycle, gz.REG_EPOCH)
+
+    def last_cycle(self):
+        return max(event.cycle for event in self.events)
+
+    def end(self, cycle):
+        self.end_cycle = cycle
+
+
+# Conformance of exact cases
+
+def check_conforming(case, share=None, credit_max=None):
+    """Raise if a venue's arrivals exceed its credit cap plus its share."""
+    share = share or [14] * gz.NUM_VENUES
+    credit_max = credit_max or [8] * gz.NUM_VENUES
+    for venue in range(gz.NUM_VENUES):
+        cycles = sorted(e.cycle for e in case.events
+                        if e.kind == "BEAT" and e.args[0] == venue)
+        balance = credit_max[venue] - 1
+        last = 0
+        for cycle in cycles:
+            balance = min(credit_max[venue], balance + (cycle - last) * share[venue] / 256)
+            last = cycle
+            if balance < 1:
+                raise ValueError("%s: venue %d is not conforming at cycle %d" % (case.name, venue, cycle))
+            balance -= 1
+
+
+def bucket_arrivals(rng, start, stop, rate, share=14, credit_max=8):
+    """Random arrival cycles at a rate, thinned to stay within the share."""
+    balance = credit_max - 1
+    last = start
+    cycles = []
+    for cycle in range(start, stop):
+        if rng.random() >= rate:
+            continue
+        candidate = min(credit_max, balance + (cycle - last) * share / 256)
+        if candidate < 1.5:
+            continue
+        balance = candidate - 1
+        last = cycle
+        cycles.append(cycle)
+    return cycles
+
+
+# Core cases
+
+@case(BOTH, "exact")
+def single_update(case):
+    case.update(20, 3, 5, 10_000, 100, 10_004, 200)
+
+
+@case(BOTH, "exact")
+def replace_own_quote(case):
+    case.update(20, 2, 7, 10_000, 100, 10_010, 50)
+    case.update(60, 2, 7, 10_002, 100, 10_010, 50)
+    case.update(100, 2, 7, 10_002, 300, 10_010, 50)
+    case.update(140, 2, 7, 10_002, 300, 10_010, 50)
+    case.update(180, 2, 7, 9_990, 300, 10_020, 70)
+    case.update(220, 2, 7, 9_990, 0, 10_020, 70)
+
+
+@case(BOTH, "exact")
+def all_venues_one_symbol(case):
+    for venue in range(gz.NUM_VENUES):
+        bid = 10_000 + case.rng.randrange(-8, 8)
+        case.update(20 + venue, venue, 100, bid, case.rng.randrange(1, 100),
+                    bid + case.rng.randrange(1, 12), case.rng.randrange(1, 100))
+    for step, venue in enumerate(reversed(range(gz.NUM_VENUES))):
+        bid = 10_000 + case.rng.randrange(-4, 4)
+        case.update(200 + step, venue, 100, bid, 50, bid + 4, 50)
+    for venue in range(gz.NUM_VENUES):
+        case.clear(400 + venue, venue, 100)
+
+
+@case(BOTH, "exact")
+def winner_clears(case):
+    case.update(20, 1, 9, 10_000, 100, 10_010, 100)
+    case.update(21, 2, 9, 10_002, 100, 10_008, 100)
+    case.update(22, 3, 9, 10_001, 100, 10_009, 100)
+    case.clear(100, 2, 9)
+    case.update(140, 3, 9, 10_001, 100, 10_012, 100)
+    case.clear(180, 3, 9)
+    case.clear(220, 1, 9)
+    case.clear(260, 4, 9)
+    case.update(300, 5, 9, 10_000, 10, 10_001, 10)
+    case.clear(340, 5, 9)
+
+
+def tie_cases(case, tie_rule):
+    rank = {v: (gz.NUM_VENUES - 1 - v) for v in range(gz.NUM_VENUES)}
+    rank[5] = rank[6] = 0
+    case.configure(0, tie_rule=tie_rule, rank=rank)
+    # Full ties on one cycle go by rank
+    for venue in (4, 9, 12):
+        case.update(200, venue, 10, 10_000, 100, 10_005, 100)
+    # Equal ranks fall back to the lower venue
+    for venue in (6, 5):
+        case.update(240, venue, 11, 10_000, 100, 10_005, 100)
+    # Size before time before rank
+    case.update(300, 1, 12, 10_000, 100, 10_005, 300)
+    case.update(320, 2, 12, 10_000, 200, 10_005, 200)
+    case.update(340, 3, 12, 10_000, 200, 10_005, 300)
+    # Time then rank
+    case.update(400, 7, 13, 10_000, 50, 10_006, 50)
+    case.update(420, 8, 13, 10_000, 50, 10_006, 50)
+    case.update(440, 8, 13, 10_000, 60, 10_006, 60)
+    case.update(460, 7, 13, 10_000, 60, 10_006, 60)
+    case.clear(480, 7, 13)
+
+
+@case(BOTH, "exact")
+def tie_rank_size_time(case):
+    tie_cases(case, gz.TIE_SIZE_TIME_RANK)
+
+
+@case(BOTH, "exact")
+def tie_rank_time(case):
+    tie_cases(case, gz.TIE_TIME_RANK)
+
+
+@case(BOTH, "exact")
+def locked_crossed(case):
+    case.update(20, 1, 30, 10_000, 10, 10_010, 10)
+    case.update(60, 2, 30, 9_990, 10, 10_000, 10)
+    case.update(100, 2, 30, 9_980, 10, 9_999, 10)
+    case.update(140, 3, 30, 10_005, 10, 10_006, 10)
+    case.update(180, 1, 30, 10_000, 0, 10_010, 10)
+    case.clear(220, 2, 30)
+    case.update(260, 4, 31, 10_000, 10, 10_001, 10)
+    case.update(300, 5, 31, 10_001, 10, 10_003, 10)
+    case.clear(340, 4, 31)
+
+
+@case(BOTH, "rules")
+def flood_backpressure(case):
+    case.ready_random(0, 30, 7)
+    for cycle in range(20, 3020):
+        for venue in range(gz.NUM_VENUES):
+            if case.rng.random() < 0.5:
+                case.random_quote(cycle, venue, case.rng.randrange(64))
+    case.ready(3100, 1)
+    case.read_counters(3400)
+
+
+@case(BOTH, "exact")
+def random_within_shares(case):
+    for venue in range(gz.NUM_VENUES):
+        for cycle in bucket_arrivals(case.rng, 20 + venue, 4000, 0.045):
+            symbol = case.rng.randrange(32)
+            if case.rng.random() < 0.1:
+                case.clear(cycle, venue, symbol)
+            else:
+                case.random_quote(cycle, venue, symbol, spread=6)
+
+
+@case(BOTH, "rules")
+def random_above_shares(case):
+    rates = [case.rng.choice((0.02, 0.05, 0.1, 0.2)) for _ in range(gz.NUM_VENUES)]
+    case.ready_random(0, 70, 11)
+    for cycle in range(20, 5020):
+        for venue in range(gz.NUM_VENUES):
+            if case.rng.random() < rates[venue]:
+                symbol = case.rng.randrange(48)
+                if case.rng.random() < 0.1:
+                    case.clear(cycle, venue, symbol)
+                else:
+                    case.random_quote(cycle, venue, symbol, spread=6)
+    case.ready(5100, 1)
+    case.read_counters(5300)
+
+
+# Throughput
+
+def throughput(case, updates, one_symbol):
+    start = 20
+    marker = case.num_symbols - 1
+    for k in range(updates - 1):
+        symbol = 0 if one_symbol else case.rng.randrange(marker)
+        case.random_quote(start + k, k % gz.NUM_VENUES, symbol, spread=10)
+    last = start + updates - 1
+    case.update(last, (updates - 1) % gz.NUM_VENUES, marker, 10_000, 1, 10_001, 1)
+    case.read_counters(last + 300)
+    case.checks.append("THROUGHPUT %d" % updates)
+    case.checks.append("NODROP")
+
+
+@case(BOTH, "rules")
+def throughput_random_200k(case):
+    throughput(case, 200_000, False)
+
+
+@case(BOTH, "rules")
+def throughput_one_symbol_200k(case):
+    throughput(case, 200_000, True)
+
+
+@case(BOTH, "rules")
+def throughput_random_20k(case):
+    throughput(case, 20_000, False)
+
+
+@case(BOTH, "rules")
+def throughput_one_symbol_20k(case):
+    throughput(case, 20_000, True)
+
+
+# Latency
+
+@case(BOTH, "exact")
+def latency_isolated(case):
+    for k in range(200):
+        case.update(20 + 100 * k, case.rng.randrange(gz.NUM_VENUES), k * 37 % case.num_symbols,
+                    10_000 + k, 10 + k, 10_100 + k, 20 + k)
+    case.checks.append("LATENCY %d" % gz.LATENCY_TARGET[case.build])
+
+
+# Ingress
+
+@case(NBBO, "exact")
+def sequence_gap_ahead(case):
+    case.update(20, 1, 40, 10_000, 10, 10_010, 10, sequence=10)
+    case.update(40, 1, 40, 10_001, 10, 10_010, 10, sequence=11)
+    case.update(60, 1, 40, 10_002, 10, 10_010, 10, sequence=13)
+    case.update(80, 1, 40, 10_003, 10, 10_010, 10, sequence=14)
+    case.read(150, gz.REG_GAP, 0x2, 0xFFFFFFFF)
+    case.write(160, gz.REG_GAP, 0x2)
+    case.read(200, gz.REG_GAP, 0x0, 0xFFFFFFFF)
+    # An ahead record that repeats the last quote still publishes
+    case.update(260, 1, 40, 10_003, 10, 10_010, 10, sequence=20)
+    # An ahead record rejected for its symbol marks the next stored entry
+    case.update(300, 1, case.num_symbols, 10_003, 10, 10_010, 10, sequence=30)
+    case.update(340, 1, 40, 10_003, 10, 10_010, 10, sequence=31)
+    case.update(380, 2, 41, 10_003, 10, 10_010, 10, sequence=5)
+    case.update(420, 2, 41, 10_004, 10, 10_010, 10, sequence=7)
+
+
+@case(NBBO, "exact")
+def sequence_duplicate_behind(case):
+    case.update(20, 2, 50, 10_000, 10, 10_010, 10, sequence=5)
+    case.update(40, 2, 50, 10_001, 10, 10_010, 10, sequence=6)
+    case.update(60, 2, 50, 10_009, 10, 10_010, 10, sequence=6)
+    case.update(80, 2, 50, 10_009, 10, 10_010, 10, sequence=4)
+    case.update(100, 2, 50, 10_002, 10, 10_010, 10, sequence=7)
+    case.update(140, 3, 51, 10_002, 10, 10_010, 10, sequence=(1 << 64) - 2)
+    case.update(160, 3, 51, 10_003, 10, 10_010, 10, sequence=0)
+    case.update(180, 3, 51, 10_004, 10, 10_010, 10, sequence=(1 << 64) - 1)
+
+
+@case(NBBO, "exact")
+def own_quote_cross(case):
+    case.update(20, 4, 60, 10_000, 10, 10_000, 10)
+    case.update(40, 4, 60, 10_001, 10, 10_000, 10)
+    case.update(60, 4, 60, 10_001, 10, 10_000, 0)
+    case.update(80, 4, 60, 10_001, 0, 10_000, 10)
+    case.update(100, 4, 60, 10_000, 10, 10_001, 10)
+    case.clear(140, 4, 60, bid_price=10_005, ask_price=10_001)
+
+
+@case(NBBO, "exact")
+def symbol_out_of_range(case):
+    for cycle, symbol in ((20, case.num_symbols), (40, 0xFFFF_FFFF), (60, 1 << 16),
+                          (80, case.num_symbols - 1), (100, 0)):
+        case.update(cycle, 5, symbol, 10_000, 10, 10_010, 10)
+
+
+@case(NBBO, "exact")
+def heartbeats(case):
+    case.heartbeat(20, 6, sequence=500, symbol=77, bid_price=10_000, bid_size=10,
+                   ask_price=10_001, ask_size=10)
+    case.update(40, 6, 70, 10_000, 10, 10_010, 10, sequence=1)
+    case.heartbeat(60, 6, sequence=999, symbol=0xFFFF_FFFF, bid_price=10_001, ask_price=10_000,
+                   bid_size=5, ask_size=5)
+    case.update(80, 6, 70, 10_001, 10, 10_010, 10, sequence=2)
+    case.beat(100, 6, gz.encode_record(70, 0, clear=True, heartbeat=True))
+    case.update(120, 6, 71, 10_001, 10, 10_010, 10, sequence=3)
+    case.beat(140, 7, gz.encode_record(70, 1, 10_004, 10_005, 10, 10, heartbeat=True,
+                                       reserved=gz.RESERVED_RECORD_BITS))
+
+
+@case(NBBO, "exact")
+def clears(case):
+    case.clear(20, 8, 80)
+    case.update(40, 8, 80, 10_000, 10, 10_010, 10)
+    case.update(41, 9, 80, 9_999, 10, 10_009, 10)
+    case.clear(80, 8, 80)
+    case.clear(120, 8, 80)
+    case.update(160, 8, 80, 10_000, 10, 10_010, 10)
+    case.clear(200, 9, 80, bid_price=5, ask_price=4)
+    case.clear(240, 8, 80)
+
+
+def held_pool(case, pool_limit, senders, records, spacing):
+    """Fill the egress path from venue 0, then send from held venues."""
+    case.ready(0, 0)
+    limits = [32] * gz.NUM_VENUES
+    for venue, limit in pool_limit.items():
+        limits[venue] = limit
+    if pool_limit:
+        case.configure(0, pool_limit=pool_limit)
+    for k in range(150):
+        case.update(100 + k, 0, k, 10_000, 1 + k, 10_010, 1)
+    arrivals = []
+    for k in range(records):
+        for slot, venue in enumerate(senders):
+            cycle = 600 + spacing * k + slot
+            case.update(cycle, venue, 1000 + 64 * venue + k % 64, 10_000, 1 + k, 10_010, 1)
+            arrivals.append((cycle, venue))
+    held_until = 600 + spacing * records + 200
+    stored, dropped = gz.held_storage(arrivals, limits)
+    case.read_counters(held_until - 100)
+    case.ready(held_until, 1)
+    for slot, venue in enumerate(senders):
+        case.update(held_until + 1000 + slot, venue, 2000 + venue, 10_100, 1, 10_110, 1)
+    case.read_counters(held_until + 1200)
+    return stored, dropped
+
+
+def expect_held(case, venues, stored, dropped, extra_accept=1):
+    for venue in venues:
+        base = gz.COUNTER_BASE + gz.COUNTER_STRIDE * venue
+        case.checks.append("DROPS %d %d" % (venue, dropped[venue]))
+        case.regs.append((base + gz.CNT_DROPPED, dropped[venue]))
+        case.regs.append((base + gz.CNT_ACCEPTED, stored[venue] + extra_accept))
+        case.regs.append((base + gz.CNT_MAX_DEPTH, stored[venue]))
+
+
+@case(NBBO, "rules")
+def drop_gap_marker(case):
+    stored, dropped = held_pool(case, {}, [5], 60, 20)
+    expect_held(case, [5], stored, dropped)
+
+
+@case(NBBO, "rules")
+def pool_limit_reached(case):
+    stored, dropped = held_pool(case, {5: 4, 6: 0}, [5, 6, 7], 40, 20)
+    expect_held(case, [5, 6, 7], stored, dropped)
+
+
+@case(NBBO, "rules")
+def pool_full(case):
+    limits = {v: 100 for v in range(1, gz.NUM_VENUES)}
+    limits[0] = 0
+    senders = list(range(1, gz.NUM_VENUES))
+    stored, dropped = held_pool(case, limits, senders, 60, 20)
+    offered = 60 * len(senders)
+    fixed = gz.RESERVED_DEPTH * len(senders) + gz.POOL_DEPTH
+    case.checks.append("DROPSUM %x %d %d" % (sum(1 << v for v in senders),
+                                             offered - fixed - len(senders), offered - fixed))
+
+
+@case(BOTH, "exact")
+def equal_stamps(case):
+    for venue, bid in ((11, 10_001), (3, 10_002), (7, 10_001)):
+        case.update(20, venue, 90, bid, 10, 10_010, 10)
+    for venue in range(gz.NUM_VENUES):
+        case.update(60, venue, 91 + venue, 10_000 + venue, 10, 10_020, 10)
+    for venue in (2, 9, 14):
+        case.update(100, venue, 90, 10_002, 10, 10_009, 10)
+
+
+@case(NBBO, "rules")
+def share_zero_flood(case):
+    share = {5: 0}
+    case.configure(0, share=share)
+    conforming = [1, 2, 3, 4, 6, 7]
+    for venue in conforming:
+        for cycle in bucket_arrivals(case.rng, 200, 4200, 0.04):
+            case.random_quote(cycle, venue, 200 + case.rng.randrange(32), spread=6)
+    for cycle in range(200, 4200):
+        case.random_quote(cycle, 5, case.rng.randrange(64), spread=6)
+    case.read_counters(4500)
+    case.checks.append("CONFORMING %04x" % sum(1 << v for v in conforming))
+
+
+@case(NBBO, "exact")
+def resync_restart(case):
+    for k in range(4):
+        case.update(20 + 20 * k, 3, 20, 10_000 + k, 10, 10_010, 10, sequence=100 + k)
+    case.update(200, 3, 20, 10_005, 10, 10_010, 10, sequence=1)
+    case.update(220, 3, 20, 10_006, 10, 10_010, 10, sequence=2)
+    case.write(300, gz.REG_RESYNC, 0x8)
+    case.read(400, gz.REG_RESYNC, 0x8, 0xFFFFFFFF)
+    case.update(500, 3, 20, 10_007, 10, 10_010, 10, sequence=1)
+    case.update(520, 3, 20, 10_008, 10, 10_010, 10, sequence=2)
+    case.read(600, gz.REG_RESYNC, 0x0, 0xFFFFFFFF)
+
+
+@case(NBBO, "rules")
+def stale_lockout(case):
+    timeout = 4000
+    case.configure(0, stale_timeout=timeout)
+    for venue in range(gz.NUM_VENUES):
+        for cycle in range(100 + venue, 9000, 500):
+            if venue != 4 or cycle < 1000:
+                case.heartbeat(cycle, venue)
+    for symbol in (1, 2, 3):
+        case.update(200 + symbol, 4, symbol, 10_005, 10, 10_006, 10)
+        case.update(300 + symbol, 6, symbol, 10_000, 10, 10_010, 10)
+    for cycle in range(1200, 3000, 300):
+        case.update(cycle, 4, 1, 10_004, 10, 10_007, 10, sequence=1)
+    case.write(5000, gz.REG_RESYNC, 1 << 4)
+    case.update(5200, 4, 2, 10_003, 10, 10_008, 10, sequence=1)
+    case.read_status_every(1000, 6000, 250)
+    case.configure(9100, stale_timeout=0)
+    case.read_counters(9300)
+
+
+# Isolation
+
+def isolation(case, loaded):
+    share = {v: 8 for v in range(1, gz.NUM_VENUES)}
+    share[0] = 104
+    case.configure(0, share=share)
+    # Seed the conforming load apart from --seed, because the loaded and baseline runs must offer the same arrivals
+    rng = random.Random("isolation")
+    start, stop = 300, 20_300
+    for venue in range(1, gz.NUM_VENUES):
+        cycles = bucket_arrivals(rng, start, stop, 0.4 / 15, share=8)
+        for k, cycle in enumerate(cycles):
+            case.update(cycle, venue, 256 * venue + k % 256, 10_000 + k, 1 + k % 1000,
+                        20_000 + k, 1 + k % 1000)
+    if loaded:
+        for k, cycle in enumerate(range(start, stop)):
+            case.update(cycle, 0, 4096 + k % 4096, 10_000 + k % 5000, 1 + k % 1000,
+                        20_000 + k % 5000, 1 + k % 1000)
+    case.read_counters(stop + 300)
+    case.checks.append("CONFORMING fffe")
+
+
+@case(BOTH, "rules")
+def isolation_loaded(case):
+    isolation(case, True)
+    case.checks.append("ISOLATION 0 48 0.59 %d %d" % (300, 20_300))
+    case.baseline = "isolation_baseline"
+
+
+@case(BOTH, "rules")
+def isolation_baseline(case):
+    isolation(case, False)
+    case.checks.append("NODROP")
+
+
+# Venue state and sweeps
+
+def populate(case, venue, symbols, start):
+    for k, symbol in enumerate(symbols):
+        case.update(start + k, venue, symbol, 10_000 + symbol % 100, 5, 10_200 + symbol % 100, 5)
+    return start + len(symbols)
+
+
+@case(BOTH, "rules")
+def sweep_target(case):
+    # Venue 15 holds the best bid and ask of every symbol, so dropping it from the mask changes every result
+    for symbol in range(case.num_symbols):
+        case.update(20 + symbol, 15, symbol, 20_000, 5, 20_001, 5)
+    cycle = 20 + case.num_symbols + 500
+    commit_cycle = cycle + 2000
+    for k in range(cycle, commit_cycle + 70_000):
+        # Live updates after the commit go only to symbols the sweep has passed with a wide margin
+        passed = (k - commit_cycle) // gz.SWEEP_PERIOD - 600
+        if k < commit_cycle:
+            symbol = case.rng.randrange(case.num_symbols)
+        else:
+            symbol = case.rng.randrange(passed if passed > 64 else 64)
+        bid = 10_000 + case.rng.randrange(20)
+        case.update(k, k % 15, symbol, bid, case.rng.randrange(1, 100), 30_000 + case.rng.randrange(20),
+                    case.rng.randrange(1, 100))
+    case.configure(commit_cycle, mask=0x7FFF)
+    case.read_status_every(commit_cycle, commit_cycle + 72_000, 500)
+    case.read_counters(commit_cycle + 72_000)
+    case.checks.append("SWEEP %d 66000" % (commit_cycle + 1))
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def commit_sweep_same_symbol(case):
+    cycle = populate(case, 15, range(64), 20) + 200
+    populate(case, 14, range(64), cycle)
+    commit_cycle = cycle + 400
+    for k in range(commit_cycle - 300, commit_cycle + 1500):
+        venue = 1 + k % 3
+        case.random_quote(k, venue, case.rng.randrange(64), spread=4)
+    case.configure(commit_cycle, mask=0x7FFF)
+    case.read_status_every(commit_cycle, commit_cycle + 2000, 20)
+    case.read_counters(commit_cycle + 70_000)
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def second_commit_during_sweep(case):
+    cycle = populate(case, 15, range(256), 20) + 200
+    first = cycle + 200
+    second = first + 3000
+    for venue in range(1, 4):
+        for k in bucket_arrivals(case.rng, first - 100, second + 3000, 0.05):
+            case.random_quote(k, venue, case.rng.randrange(256), spread=4)
+    case.configure(first, mask=0x7FFF)
+    case.configure(second, mask=0xFFFF, tie_rule=gz.TIE_TIME_RANK)
+    case.read_status_every(first, second + 4000, 50)
+    case.read_counters(second + 70_000)
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def halt_stale_during_sweep(case):
+    timeout = 6000
+    cycle = populate(case, 15, range(128), 20) + 100
+    populate(case, 9, range(128), cycle)
+    case.configure(400, stale_timeout=timeout)
+    for venue in range(gz.NUM_VENUES):
+        for k in range(500 + venue, 12_000, 800):
+            if venue != 9 or k < 1000:
+                case.heartbeat(k, venue)
+    for venue in range(1, 4):
+        for k in bucket_arrivals(case.rng, 600, 12_000, 0.04):
+            if (venue, k) not in case.beat_cycles:
+                case.random_quote(k, venue, case.rng.randrange(128), spread=4)
+    case.write(2000, gz.REG_HALT, 1 << 15)
+    case.write(7000, gz.REG_HALT, 0)
+    case.read_status_every(1500, 12_000, 250)
+    case.configure(12_100, stale_timeout=0)
+    case.read_counters(12_300)
+
+
+@case(NBBO, "exact")
+def refused_commit(case):
+    case.configure(0, share={0: 15})
+    case.read(100, gz.REG_STATUS, gz.STATUS_INIT_DONE | gz.STATUS_COMMIT_ERROR, 0xB)
+    case.read(101, gz.REG_EPOCH, 0, 0xFFFFFFFF)
+    case.read(102, gz.ACTIVE_BASE + gz.CFG_SHARE, 14, 0xFFFFFFFF)
+    case.write(200, gz.REG_COMMIT_ERROR, 1)
+    case.configure(210, share={0: 14}, credit_max={3: 17})
+    case.read(300, gz.REG_COMMIT_ERROR, 1, 0xFFFFFFFF)
+    case.write(310, gz.REG_COMMIT_ERROR, 1)
+    case.configure(320, credit_max={3: 16}, tie_rule=gz.TIE_TIME_RANK)
+    case.read(400, gz.REG_EPOCH, 1, 0xFFFFFFFF)
+    case.read(401, gz.REG_COMMIT_ERROR, 0, 0xFFFFFFFF)
+    case.update(1000, 1, 3, 10_000, 10, 10_010, 10)
+    case.update(1020, 2, 3, 10_000, 20, 10_010, 10)
+
+
+@case(NBBO, "rules")
+def counters_rejects_drops(case):
+    stored, dropped = held_pool(case, {}, [5, 6], 50, 20)
+    for k in range(5):
+        case.update(300 + 10 * k, 9, case.num_symbols + k, 10_000, 1, 10_001, 1)
+        case.update(300 + 10 * k, 10, 3000 + k, 10_001, 1, 10_000, 1)
+    case.heartbeat(400, 9)
+    expect_held(case, [5, 6], stored, dropped)
+    for venue, accepted in ((9, 1), (10, 0)):
+        base = gz.COUNTER_BASE + gz.COUNTER_STRIDE * venue
+        case.regs.append((base + gz.CNT_ACCEPTED, accepted))
+
+
+@case(NBBO, "exact")
+def counter_clear(case):
+    for k in range(6):
+        for venue in (1, 3, 5):
+            case.update(20 + 200 * k + venue, venue, 10 + venue, 10_000 + k, 10, 10_010, 10)
+    case.update(1300, 3, case.num_symbols, 10_000, 10, 10_010, 10)
+    case.update(1320, 5, 15, 10_001, 10, 10_000, 10)
+    case.write(1500, gz.REG_COUNTER_CLEAR, 0x000A)
+    case.write(1510, gz.REG_COUNTER_CLEAR, 0x0020, strb=0x2)
+    for k in range(3):
+        for venue in (1, 3, 5):
+            case.update(1700 + 200 * k + venue, venue, 10 + venue, 10_100 + k, 10, 10_110, 10)
+
+
+# Montage
+
+@case(BOTH, "exact")
+def montage_equal_prices(case):
+    for venue, size in ((1, 10), (4, 20), (7, 30)):
+        case.update(20 + venue, venue, 500, 10_000, size, 10_010, size * 2)
+    case.update(60, 9, 500, 9_999, 40, 10_010, 5)
+    case.update(100, 4, 500, 9_999, 20, 10_011, 20)
+    case.clear(140, 1, 500)
+
+
+@case(BOTH, "exact")
+def montage_more_than_five(case):
+    for venue in range(9):
+        case.update(20 + venue, venue, 510, 10_000 - venue, 10 + venue, 10_010 + venue % 7, 5 + venue)
+    case.update(100, 12, 510, 9_999, 7, 10_012, 9)
+    case.clear(140, 0, 510)
+    case.update(180, 13, 510, 9_900, 1, 10_100, 1)
+
+
+@case(BOTH, "exact")
+def montage_fewer_than_five(case):
+    case.update(20, 2, 520, 10_000, 10, 10_010, 10)
+    case.update(21, 3, 520, 9_998, 10, 10_012, 10)
+    case.update(22, 4, 520, 9_998, 10, 10_013, 10)
+    case.clear(100, 2, 520)
+
+
+@case(BOTH, "exact")
+def montage_one_side_empty(case):
+    case.update(20, 2, 530, 10_000, 10, 10_010, 0)
+    case.update(21, 3, 530, 9_998, 10, 10_012, 0)
+    case.update(60, 4, 531, 0, 0, 10_013, 10)
+    case.update(100, 3, 530, 9_998, 0, 10_012, 7)
+
+
+@case(BOTH, "exact")
+def montage_halted_same_price(case):
+    case.write(0, gz.REG_HALT, 1 << 2)
+    case.update(200, 2, 540, 10_000, 10, 10_010, 10)
+    case.update(201, 5, 540, 10_000, 20, 10_010, 20)
+    case.update(240, 2, 540, 10_002, 10, 10_008, 10)
+    case.update(280, 7, 540, 10_001, 30, 10_009, 30)
+    case.clear(320, 5, 540)
+
+
+# Output
+
+def standard_regs(model):
+    regs = []
+    for address in (gz.REG_ID, gz.REG_BUILD, gz.REG_EPOCH, gz.REG_HALT, gz.REG_STALE,
+                    gz.REG_GAP, gz.REG_COMMIT_ERROR, gz.REG_RESYNC, gz.REG_OUT_SEQ_LO,
+                    gz.REG_OUT_SEQ_HI):
+        regs.append((address, model.read(address)[0], 0xFFFFFFFF))
+    status = model.read(gz.REG_STATUS)[0]
+    regs.append((gz.REG_STATUS, status, ~gz.STATUS_SWEEP_ACTIVE & 0xFFFFFFFF))
+    for venue in range(gz.NUM_VENUES):
+        base = gz.COUNTER_BASE + gz.COUNTER_STRIDE * venue
+        for offset in (gz.CNT_ACCEPTED, gz.CNT_REJECTED, gz.CNT_DROPPED):
+            regs.append((base + offset, model.read(base + offset)[0], 0xFFFFFFFF))
+            regs.append((base + offset + 4, model.read(base + offset + 4)[0], 0xFFFFFFFF))
+        if model.depth_known[venue]:
+            regs.append((base + gz.CNT_MAX_DEPTH, model.read(base + gz.CNT_MAX_DEPTH)[0], 0xFFFFFFFF))
+    return regs
+
+
+def rules_regs(case):
+    accepts = [(e.cycle, e.args[0], case.timeline.at(e.cycle), e.args[1])
+               for e in case.events if e.kind == "BEAT"]
+    resyncs = [(e.cycle + 50, e.args[1]) for e in case.events
+               if e.kind == "WRITE" and e.args[0] == gz.REG_RESYNC]
+    run = gz.IngressRun(accepts, resyncs, case.num_symbols)
+    regs = [(gz.REG_ID, gz.ID_VALUE, 0xFFFFFFFF)]
+    for venue in range(gz.NUM_VENUES):
+        base = gz.COUNTER_BASE + gz.COUNTER_STRIDE * venue
+        regs.append((base + gz.CNT_REJECTED, run.rejected[venue], 0xFFFFFFFF))
+        regs.append((base + gz.CNT_REJECTED + 4, 0, 0xFFFFFFFF))
+    for address, value in case.regs:
+        regs.append((address, value, 0xFFFFFFFF))
+        if address % gz.COUNTER_STRIDE in (gz.CNT_ACCEPTED, gz.CNT_REJECTED, gz.CNT_DROPPED):
+            regs.append((address + 4, 0, 0xFFFFFFFF))
+    return regs
+
+
+def build_case(name, build, seed, num_symbols):
+    builds, mode, function = CASES[name]
+    if build not in builds:
+        raise SystemExit("case %s has no %s build" % (name, build))
+    case = Case(name, build, seed, num_symbols)
+    case.seed = seed
+    function(case)
+    if case.end_cycle is None:
+        case.end(case.last_cycle() + 400)
+    return case, mode
+
+
+def stim_text(case):
+    lines = ["# %s %s" % (case.name, case.build), "TIME %d %d" % (case.timeline.t0, case.timeline.step)]
+    order = {"JUMP": 0, "WRITE": 1, "READ": 2, "READY": 3, "READYRAND": 3, "BEAT": 4, "RESET": 5}
+    for event in sorted(case.events, key=lambda e: (e.cycle, order[e.kind])):
+        if event.kind == "BEAT":
+            lines.append("BEAT %d %d %064x" % (event.cycle, event.args[0], event.args[1]))
+        elif event.kind == "WRITE":
+            address, data, strb, slverr = event.args
+            line = "WRITE %d %03x %08x" % (event.cycle, address, data)
+            if strb != 0xF:
+                line += " %x" % strb
+            lines.append(line + (" SLVERR" if slverr else ""))
+        elif event.kind == "READ":
+            address, expected, mask, slverr = event.args
+            lines.append("READ %d %03x %08x %08x%s" % (event.cycle, address, expected, mask,
+                                                       " SLVERR" if slverr else ""))
+        elif event.kind == "READYRAND":
+            lines.append("READYRAND %d %d %d" % (event.cycle, event.args[0], event.args[1]))
+        else:
+            lines.append("%s %d %s" % (event.kind, event.cycle, " ".join(map(str, event.args))))
+    lines.append("END %d" % case.end_cycle)
+    return "\n".join(lines) + "\n"
+
+
+def expect_text(case, mode, out):
+    lines = ["MODE %s" % mode, "CHECK BUILD %s" % case.build]
+    if case.num_symbols != gz.NUM_SYMBOLS:
+        lines.append("CHECK SYMBOLS %d" % case.num_symbols)
+    if mode == "exact":
+        check_conforming(case, *exact_shares(case))
+        model = gz.Block(case.build, case.num_symbols)
+        for value in model.run(case.events, case.timeline):
+            lines.append("BEAT %s" % gz.beat_hex(case.build, value))
+        regs = standard_regs(model)
+    else:
+        regs = rules_regs(case)
+    for address, value, mask in regs:
+        lines.append("REG %03x %08x %08x" % (address, value, mask))
+    lines += ["CHECK %s" % check for check in case.checks]
+    if case.baseline:
+        sibling = os.path.basename(os.path.normpath(out)).replace(case.name, case.baseline)
+        lines.append("BASELINE ../%s" % sibling)
+    return "\n".join(lines) + "\n"
+
+
+def exact_shares(case):
+    share = [14] * gz.NUM_VENUES
+    credit_max = [8] * gz.NUM_VENUES
+    for event in case.events:
+        if event.kind != "WRITE":
+            continue
+        address, data = event.args[0], event.args[1]
+        if gz.SHADOW_BASE + gz.CFG_SHARE <= address < gz.SHADOW_BASE + gz.CFG_SHARE + 64:
+            share[(address - gz.SHADOW_BASE - gz.CFG_SHARE) // 4] = data
+        if gz.SHADOW_BASE + gz.CFG_CREDIT <= address < gz.SHADOW_BASE + gz.CFG_CREDIT + 64:
+            credit_max[(address - gz.SHADOW_BASE - gz.CFG_CREDIT) // 4] = min(data, 16)
+    return share, credit_max
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write stim.txt and expect.txt for one case.")
+    parser.add_argument("--case")
+    parser.add_argument("--build", choices=BOTH, default="nbbo")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out")
+    parser.add_argument("--symbols", type=int, default=gz.NUM_SYMBOLS)
+    parser.add_argument("--list", action="store_true", help="print every case, its builds and mode")
+    args = parser.parse_args()
+    if args.list:
+        for name, (builds, mode, _) in CASES.items():
+            print("%-28s %-13s %s" % (name, ",".join(builds), mode))
+        return 0
+    if not args.case or not args.out:
+        parser.error("--case and --out are required")
+    if args.case not in CASES:
+        parser.error("unknown case %s" % args.case)
+    os.makedirs(args.out, exist_ok=True)
+    print("gen: %s %s seed %d" % (args.case, args.build, args.seed))
+    case, mode = build_case(args.case, args.build, args.seed, args.symbols)
+    with open(os.path.join(args.out, "stim.txt"), "w") as handle:
+        handle.write(stim_text(case))
+    expect = expect_text(case, mode, args.out)
+    with open(os.path.join(args.out, "expect.txt"), "w") as handle:
+        handle.write(expect)
+    beats = sum(1 for line in expect.splitlines() if line.startswith("BEAT"))
+    events = len(case.events)
+    print("gen: wrote %d events and %s to %s" % (
+        events, "%d expected beats" % beats if mode == "exact" else "rules mode", args.out))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
