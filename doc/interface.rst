@@ -133,7 +133,8 @@ Gap marker
 A venue's gap is noted when a sequence number is ahead and when one of its
 beats is dropped. The next entry stored for the venue carries the gap marker,
 and the note is cleared when that entry is stored. Each noted gap also sets the
-venue's sticky bit in GAP. A gap-marked op always publishes a beat with the gap
+venue's sticky bit in GAP. A gap noted in the cycle a GAP write clears the same
+bit leaves the bit set. A gap-marked op always publishes a beat with the gap
 flag, even when its result equals the last published one.
 
 Overflow
@@ -388,7 +389,8 @@ after every accepted commit and every change of the effective mask. A start
 while a sweep runs restarts it from its current symbol, and the sweep ends
 once NUM_SYMBOLS sweep ops have been issued after the latest start, so a
 sweep that starts at symbol p ends after symbol p - 1 and the next one begins
-at p again. The first sweep begins at symbol 0. A sweep op takes every eighth slot, writes nothing to the table and
+at p again. The first sweep begins at symbol 0. A sweep op issued in the cycle of a start
+counts toward the earlier sweep. A sweep op takes every eighth slot, writes nothing to the table and
 publishes like any other op. A commit or mask change during initialization
 starts no sweep, because the init ops cover every symbol. A mask change reaches
 all 8,192 symbols within 66,000 cycles.
@@ -402,7 +404,7 @@ is refused: COMMIT_ERROR is set and nothing else changes. Otherwise the whole
 shadow set is copied to the active set in one cycle, the epoch is incremented
 (wrapping at 16 bits), COMMIT_PENDING is set and a sweep starts. Ops issued
 after the copy carry the new epoch and the new set. COMMIT_PENDING clears when
-every op issued before the copy has left the block, as a beat accepted on the
+every op issued before the copy, or in the cycle of the copy, has left the block, as a beat accepted on the
 egress port or as a suppressed result. Once it is clear, no beat of an older
 epoch can appear. A commit while COMMIT_PENDING is set extends it to the ops
 issued before the newer commit.
@@ -410,7 +412,8 @@ issued before the newer commit.
 Staleness
 ~~~~~~~~~
 
-Each venue's liveness time is set to ``time_ns`` when initialization finishes,
+Each venue's liveness time is set to the value of ``time_ns`` in the cycle the
+last init op is issued,
 and to the stamp of every valid record of the venue (heartbeats included). A
 venue is stale when the active STALE_TIMEOUT is nonzero and ``time_ns`` minus
 its liveness time is above STALE_TIMEOUT. The stale set follows that condition
@@ -424,7 +427,8 @@ The control port is an AXI4-Lite slave with 32-bit data and a 4 KiB address
 space. A write is accepted when its address and data are both valid, and the
 slave keeps at most one write and one read in progress. When a read and a write
 are offered in the same cycle the write is accepted first, and the read in a
-later cycle. Address bits [1:0] are ignored. Writes to read-write registers
+later cycle. A write takes effect at the end of the cycle after it is accepted, one cycle
+before its response is valid. Address bits [1:0] are ignored. Writes to read-write registers
 honour WSTRB byte by byte. For action registers (COMMIT, RESYNC,
 COUNTER_CLEAR and the write-one-to-clear registers) a byte with its strobe low
 is taken as zero.

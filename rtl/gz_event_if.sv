@@ -8,6 +8,7 @@ interface gz_event_if;
   venue_mask_t dropped;
   venue_mask_t gap;
   venue_mask_t alive;
+  venue_mask_t resynced;
   logic [NUM_VENUES-1:0][DEPTH_W-1:0] depth;
 
   modport ingress(
@@ -16,8 +17,17 @@ interface gz_event_if;
       output dropped,
       output gap,
       output alive,
+      output resynced,
       output depth
   );
 
-  modport user(input accepted, input rejected, input dropped, input gap, input alive, input depth);
+  modport user(
+      input accepted,
+      input rejected,
+      input dropped,
+      input gap,
+      input alive,
+      input resynced,
+      input depth
+  );
 endinterface

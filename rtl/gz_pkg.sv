@@ -40,6 +40,9 @@ package gz_pkg;
   // Cycles from a venue port handshake to the entry showing as unreleased
   localparam int RELEASE_DELAY = 3;
 
+  // Cycles from a venue port handshake to its ingress event pulses
+  localparam int ALIVE_DELAY = 3;
+
   // Cycles from a result lookup to the matching result
   localparam int LOOKUP_LEAD = 2;
 
