@@ -9,6 +9,7 @@ rtl/gz_op_if.sv
 rtl/gz_row_if.sv
 rtl/gz_result_if.sv
 rtl/gz_ram_1r1w.sv
+rtl/gz_csr_counters.sv
 rtl/gz_csr.sv
 rtl/gz_ingress.sv
 rtl/gz_venue_state.sv
