@@ -108,9 +108,6 @@ module gz_csr #(
   localparam logic [TOTAL_W-1:0] SHARE_TOTAL_LIMIT = TOTAL_W'(SHARE_TOTAL_MAX);
   localparam logic [CREDIT_MAX_W-1:0] CREDIT_MAX_LIMIT = CREDIT_MAX_W'(RESERVED_DEPTH);
 
-  // RESYNC events that cannot belong to the request yet
-  localparam int RESYNC_HOLD = 3;
-
   localparam data_t BUILD_WORD = {16'(NUM_SYMBOLS), 8'(NUM_VENUES), 7'd0, 1'(BUILD)};
 
   typedef enum logic [4:0] {
@@ -253,8 +250,6 @@ module gz_csr #(
   logic commit_error;
   venue_mask_t resync_pending;
   venue_mask_t resync_pulse;
-  venue_mask_t [RESYNC_HOLD-2:0] resync_history;
-  venue_mask_t resync_hold;
   logic [HIGH_W-1:0] counter_capture;
   logic [SEQ_W-AXIL_DATA_W-1:0] sequence_capture;
 
@@ -263,7 +258,6 @@ module gz_csr #(
   logic commit_accept;
   venue_mask_t gap_clear;
   venue_mask_t resync_set;
-  venue_mask_t resync_consume;
   venue_mask_t counter_clear;
   logic commit_error_clear;
 
@@ -533,31 +527,14 @@ module gz_csr #(
     end
   end
 
-  // Track RESYNC requests
-  // Events in the pulse cycle and the two after it come from records
-  // validated before the ingress took the request, so they clear nothing.
-  // Any accepted event clears a request, a heartbeat included.
-  always_comb begin
-    resync_hold = resync_pulse;
-    for (int k = 0; k < RESYNC_HOLD - 1; k++) begin
-      resync_hold = resync_hold | resync_history[k];
-    end
-  end
-
-  assign resync_consume = (events.accepted | events.rejected | events.dropped) & ~resync_hold;
-
+  // Track RESYNC requests until the ingress reports a record took one up
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       resync_pending <= '0;
       resync_pulse   <= '0;
-      resync_history <= '0;
     end else begin
-      resync_pending <= (resync_pending & ~resync_consume) | resync_set;
+      resync_pending <= (resync_pending & ~events.resynced) | resync_set;
       resync_pulse <= resync_set;
-      resync_history[0] <= resync_pulse;
-      for (int k = 1; k < RESYNC_HOLD - 1; k++) begin
-        resync_history[k] <= resync_history[k-1];
-      end
     end
   end
 

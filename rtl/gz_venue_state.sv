@@ -25,8 +25,7 @@ module gz_venue_state #(
   localparam logic [LEFT_W-1:0] FULL_SWEEP = LEFT_W'(NUM_SYMBOLS);
   localparam logic [LEFT_W-1:0] LAST_LEFT = LEFT_W'(1);
 
-  // Cycles from a venue port handshake to its events.alive pulse
-  localparam int ALIVE_DELAY = 3;
+  localparam int ALIVE_DELAY = gz_pkg::ALIVE_DELAY;
 
   typedef logic [HALF_W-1:0] half_t;
 
