@@ -11,11 +11,26 @@ rtl/gz_result_if.sv
 rtl/gz_ram_1r1w.sv
 rtl/gz_csr_counters.sv
 rtl/gz_csr.sv
+rtl/gz_ingress_lane.sv
+rtl/gz_ingress_reserved.sv
+rtl/gz_ingress_arbiter.sv
+rtl/gz_pool.sv
 rtl/gz_ingress.sv
 rtl/gz_venue_state.sv
+rtl/gz_seq_fifo.sv
+rtl/gz_seq_node.sv
+rtl/gz_seq_tree.sv
+rtl/gz_seq_leaf.sv
+rtl/gz_seq_credit.sv
+rtl/gz_issue.sv
 rtl/gz_sequencer.sv
 rtl/gz_quote_table.sv
+rtl/gz_nbbo_select.sv
 rtl/gz_consolidate_nbbo.sv
+rtl/gz_bitonic_sorter.sv
+rtl/gz_montage_merge.sv
+rtl/gz_montage_compact.sv
 rtl/gz_consolidate_montage.sv
+rtl/gz_egress_fifo.sv
 rtl/gz_publisher.sv
 rtl/gz_nbbo_top.sv
