@@ -148,12 +148,16 @@ register, the venue's pool entries and a refill in flight. A venue's entries
 are always issued in the order they were accepted.
 
 A valid record is dropped when it cannot go to the reserved entries and either
-the spill register is occupied or the venue's entries on the overflow path
+the spill register is occupied (and its entry is not written to the pool in
+that cycle) or the venue's entries on the overflow path
 (spill register, pool entries and a refill in flight) would exceed
 POOL_LIMIT[v]. A venue whose egress is held therefore stores at most
 RESERVED_DEPTH + POOL_LIMIT[v] entries while the pool has room. The spill
 register waits for a pool write slot, which is granted round-robin among
-venues, so it waits at most NUM_VENUES cycles while a pool entry is free.
+venues, so it waits at most NUM_VENUES cycles while a pool entry is free. A
+POOL_LIMIT lowered below a venue's current use stops new spills only, and
+entries already in the pool stay. A pop frees its reserved entry from the next
+cycle.
 Dropping never changes another venue's storage or timing.
 
 The venue's depth is the number of its stored entries that have not yet been

@@ -528,12 +528,14 @@ module gz_csr #(
   end
 
   // Track RESYNC requests until the ingress reports a record took one up
+  // A take-up in the cycle a new request reaches the ingress belongs to the
+  // older request, so the newer one stays pending.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       resync_pending <= '0;
       resync_pulse   <= '0;
     end else begin
-      resync_pending <= (resync_pending & ~events.resynced) | resync_set;
+      resync_pending <= (resync_pending & ~(events.resynced & ~resync_pulse)) | resync_set;
       resync_pulse <= resync_set;
     end
   end

@@ -1,0 +1,328 @@
+// Venue ingress checker
+
+module gz_ingress_chk #(
+    parameter int NUM_VENUES = gz_pkg::NUM_VENUES,
+    parameter int RESERVED_DEPTH = gz_pkg::RESERVED_DEPTH,
+    parameter int POOL_DEPTH = gz_pkg::POOL_DEPTH,
+    localparam int VENUE_INDEX_W = (NUM_VENUES > 1) ? $clog2(NUM_VENUES) : 1,
+    localparam int POOL_INDEX_W = (POOL_DEPTH > 1) ? $clog2(POOL_DEPTH) : 1,
+    localparam int POOL_COUNT_W = $clog2(POOL_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Ports
+    input logic init_done,
+    input logic [NUM_VENUES-1:0] venue_tready,
+    input logic [NUM_VENUES-1:0][gz_pkg::POOL_LIMIT_W-1:0] pool_limit,
+
+    // Sequencer side
+    input logic [NUM_VENUES-1:0] unreleased,
+    input logic [NUM_VENUES-1:0] release_take,
+    input logic pop_valid,
+    input logic [VENUE_INDEX_W-1:0] pop_venue,
+    input logic head_valid,
+    input logic [VENUE_INDEX_W-1:0] head_venue,
+    input gz_pkg::stamp_t head_stamp,
+
+    // Placement
+    input logic [NUM_VENUES-1:0] write_valid,
+    input logic [NUM_VENUES-1:0] room,
+    input logic [NUM_VENUES-1:0] spill_valid,
+    input logic [NUM_VENUES-1:0] spill_grant,
+    input logic alloc_ready,
+    input logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count,
+    input logic [NUM_VENUES-1:0] refill_grant,
+    input logic land_valid,
+    input logic [VENUE_INDEX_W-1:0] land_venue,
+
+    // Pool internals
+    input logic ram_write,
+    input logic [POOL_INDEX_W-1:0] ram_write_index,
+    input logic ram_read,
+    input logic [POOL_INDEX_W-1:0] ram_read_index,
+    input logic link_write,
+    input logic [POOL_INDEX_W-1:0] link_write_index,
+    input logic [POOL_INDEX_W-1:0] link_read_index,
+    input logic link_bypass,
+    input logic free_push,
+    input logic free_pop,
+    input logic [POOL_INDEX_W-1:0] free_head,
+    input logic [POOL_INDEX_W-1:0] free_tail,
+    input logic [POOL_COUNT_W-1:0] free_count,
+    input logic free_pending_valid,
+    input logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count
+);
+
+  localparam int COUNT_W = 32;
+
+  int unsigned failures;
+
+  logic [NUM_VENUES-1:0][COUNT_W-1:0] reserved_used;
+  logic [NUM_VENUES-1:0][COUNT_W-1:0] released_unpopped;
+  logic [COUNT_W-1:0] pool_used;
+  logic [NUM_VENUES-1:0] popped_before;
+  logic [NUM_VENUES-1:0][COUNT_W-1:0] spill_wait;
+  logic [NUM_VENUES-1:0][COUNT_W-1:0] refills_in_flight;
+  gz_pkg::stamp_t [NUM_VENUES-1:0] last_popped_stamp;
+
+  // Count failed assertions for the testbench
+  initial failures = 0;
+
+  // Count reserved slots and released entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_used <= '0;
+      released_unpopped <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        reserved_used[v] <= reserved_used[v] + COUNT_W'(write_valid[v] || refill_grant[v])
+            - COUNT_W'(pop_valid && (pop_venue == VENUE_INDEX_W'(v)));
+        released_unpopped[v] <= released_unpopped[v] + COUNT_W'(release_take[v])
+            - COUNT_W'(pop_valid && (pop_venue == VENUE_INDEX_W'(v)));
+      end
+    end
+  end
+
+  // Count refills between issue and landing
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refills_in_flight <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        refills_in_flight[v] <= refills_in_flight[v] + COUNT_W'(refill_grant[v])
+            - COUNT_W'(land_valid && (land_venue == VENUE_INDEX_W'(v)));
+      end
+    end
+  end
+
+  // Count cycles a spill waits while an entry is free
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spill_wait <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        if (!spill_valid[v] || spill_grant[v]) begin
+          spill_wait[v] <= '0;
+        end else if (alloc_ready) begin
+          spill_wait[v] <= spill_wait[v] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Sum the listed pool entries
+  always_comb begin
+    pool_used = '0;
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      pool_used += COUNT_W'(list_count[v]);
+    end
+  end
+
+  // Remember the last popped stamp of each venue
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      popped_before <= '0;
+    end else if (head_valid) begin
+      popped_before[head_venue] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_valid) begin
+      last_popped_stamp[head_venue] <= head_stamp;
+    end
+  end
+
+  // Ports
+  a_tready_open :
+  assert property (@(posedge clk) (rst_n && init_done) |-> (venue_tready == '1))
+  else begin
+    failures++;
+    $error("venue_tready low while out of reset and init_done");
+  end
+
+  a_tready_closed :
+  assert property (@(posedge clk) !(rst_n && init_done) |-> (venue_tready == '0))
+  else begin
+    failures++;
+    $error("venue_tready high during reset or initialization");
+  end
+
+  // Sequencer handshakes
+  a_head_follows_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |=> head_valid && (head_venue == $past(
+      pop_venue
+  )))
+  else begin
+    failures++;
+    $error("head did not follow the pop");
+  end
+
+  a_head_only_after_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> $past(pop_valid))
+  else begin
+    failures++;
+    $error("head_valid without a pop");
+  end
+
+  // Pool arrays
+  a_ram_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ram_write && ram_read && (ram_write_index == ram_read_index)))
+  else begin
+    failures++;
+    $error("pool data RAM read and written at word %0d in one cycle", ram_read_index);
+  end
+
+  a_link_bypassed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (link_write && ram_read && (link_write_index == link_read_index)) |-> link_bypass)
+  else begin
+    failures++;
+    $error("link word %0d read and written without the bypass", link_read_index);
+  end
+
+  a_free_list_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(free_push && free_pop && (free_head == free_tail)))
+  else begin
+    failures++;
+    $error("free list word read and written in one cycle");
+  end
+
+  a_free_conservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (COUNT_W'(free_count) + COUNT_W'(free_pending_valid) + pool_used) == COUNT_W'(POOL_DEPTH))
+  else begin
+    failures++;
+    $error("free list lost or duplicated an entry: free %0d, pending %0d, listed %0d", free_count,
+           free_pending_valid, pool_used);
+  end
+
+  for (genvar v = 0; v < NUM_VENUES; v++) begin : g_venue
+    // Reserved queue bounds
+    a_reserved_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) reserved_used[v] <= COUNT_W'(RESERVED_DEPTH))
+    else begin
+      failures++;
+      $error("venue %0d reserved queue overflowed", v);
+    end
+
+    a_store_needs_room :
+    assert property (@(posedge clk) disable iff (!rst_n) (write_valid[v] || refill_grant[v]) |-> room[v])
+    else begin
+      failures++;
+      $error("venue %0d stored without room", v);
+    end
+
+    a_one_store :
+    assert property (@(posedge clk) disable iff (!rst_n) !(write_valid[v] && refill_grant[v]))
+    else begin
+      failures++;
+      $error("venue %0d direct write and refill in one cycle", v);
+    end
+
+    // Overflow path ordering
+    a_direct_only_when_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        write_valid[v] |-> (!spill_valid[v] && (pool_count[v] == '0)
+            && (refills_in_flight[v] == '0)))
+    else begin
+      failures++;
+      $error("venue %0d entry bypassed its own overflow path", v);
+    end
+
+    a_pool_limit :
+    assert property (@(posedge clk) disable iff (!rst_n) (spill_valid[v] && $past(
+        !spill_valid[v] || spill_grant[v]
+    )) |-> $past(
+        (COUNT_W'(pool_count[v]) + COUNT_W'(spill_valid[v])) < COUNT_W'(pool_limit[v])
+    ))
+    else begin
+      failures++;
+      $error("venue %0d spill register loaded at its POOL_LIMIT", v);
+    end
+
+    a_spill_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) spill_wait[v] < COUNT_W'(NUM_VENUES))
+    else begin
+      failures++;
+      $error("venue %0d spill register waited %0d cycles with a free entry", v, spill_wait[v]);
+    end
+
+    a_pool_count_floor :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_count[v] >= list_count[v])
+    else begin
+      failures++;
+      $error("venue %0d listed more pool entries than it holds", v);
+    end
+
+    // Release and pop rules
+    a_release_when_unreleased :
+    assert property (@(posedge clk) disable iff (!rst_n) release_take[v] |-> unreleased[v])
+    else begin
+      failures++;
+      $error("venue %0d release_take without an unreleased entry", v);
+    end
+
+    a_pop_when_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pop_valid && (pop_venue == VENUE_INDEX_W'(v))) |-> (released_unpopped[v] != '0))
+    else begin
+      failures++;
+      $error("venue %0d popped without a released entry", v);
+    end
+
+    a_arrival_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (head_valid && (head_venue == VENUE_INDEX_W'(v)) && popped_before[v])
+        |-> (head_stamp >= last_popped_stamp[v]))
+    else begin
+      failures++;
+      $error("venue %0d entries left out of stamp order", v);
+    end
+  end
+
+endmodule
+
+bind gz_ingress gz_ingress_chk #(
+    .NUM_VENUES(NUM_VENUES),
+    .RESERVED_DEPTH(RESERVED_DEPTH),
+    .POOL_DEPTH(POOL_DEPTH)
+) u_ingress_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(state.init_done),
+    .venue_tready(venue_tready),
+    .pool_limit(config_bus.active.pool_limit),
+    .unreleased(queue.unreleased),
+    .release_take(queue.release_take),
+    .pop_valid(queue.pop_valid),
+    .pop_venue(queue.pop_venue),
+    .head_valid(queue.head_valid),
+    .head_venue(queue.head_venue),
+    .head_stamp(queue.head.stamp),
+    .write_valid(write_valid),
+    .room(room),
+    .spill_valid(spill_valid),
+    .spill_grant(spill_grant),
+    .alloc_ready(u_pool.alloc_ready),
+    .pool_count(pool_count),
+    .refill_grant(refill_grant),
+    .land_valid(land_valid),
+    .land_venue(land_venue),
+    .ram_write(u_pool.spill_go),
+    .ram_write_index(u_pool.alloc_index),
+    .ram_read(u_pool.refill_go),
+    .ram_read_index(u_pool.refill_index),
+    .link_write(u_pool.link_write),
+    .link_write_index(u_pool.link_write_index),
+    .link_read_index(u_pool.refill_index),
+    .link_bypass(u_pool.link_bypass),
+    .free_push(u_pool.free_push),
+    .free_pop(u_pool.free_pop),
+    .free_head(u_pool.free_head),
+    .free_tail(u_pool.free_tail),
+    .free_count(u_pool.free_count),
+    .free_pending_valid(u_pool.free_pending_valid),
+    .list_count(u_pool.list_count)
+);

@@ -1,0 +1,151 @@
+// Venue ingress
+
+module gz_ingress #(
+    parameter int NUM_VENUES = gz_pkg::NUM_VENUES,
+    parameter int NUM_SYMBOLS = gz_pkg::NUM_SYMBOLS,
+    parameter int RESERVED_DEPTH = gz_pkg::RESERVED_DEPTH,
+    parameter int POOL_DEPTH = gz_pkg::POOL_DEPTH
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [gz_pkg::TIME_W-1:0] time_ns,
+    input logic [NUM_VENUES-1:0] venue_tvalid,
+    output logic [NUM_VENUES-1:0] venue_tready,
+    input logic [NUM_VENUES-1:0][gz_pkg::RECORD_W-1:0] venue_tdata,
+    gz_config_if.user config_bus,
+    gz_state_if.user state,
+    gz_queue_if.ingress queue,
+    gz_event_if.ingress events
+);
+  import gz_pkg::entry_t;
+  import gz_pkg::stamp_t;
+
+  localparam int VENUE_INDEX_W = (NUM_VENUES > 1) ? $clog2(NUM_VENUES) : 1;
+  localparam int POOL_COUNT_W = $clog2(POOL_DEPTH + 1);
+
+  // Capture stamp, shared by every venue
+  stamp_t capture_stamp;
+
+  // Lane to storage
+  logic [NUM_VENUES-1:0] handshake;
+  logic [NUM_VENUES-1:0] room;
+  logic [NUM_VENUES-1:0] write_valid;
+  entry_t [NUM_VENUES-1:0] write_entry;
+  logic [NUM_VENUES-1:0] spill_valid;
+  entry_t [NUM_VENUES-1:0] spill_entry;
+  logic [NUM_VENUES-1:0] spill_grant;
+  logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count;
+  logic [NUM_VENUES-1:0] pop;
+
+  // Pool to reserved queues
+  logic [NUM_VENUES-1:0] refill_grant;
+  logic land_valid;
+  logic [VENUE_INDEX_W-1:0] land_venue;
+  entry_t land_entry;
+
+  // Heads
+  entry_t [NUM_VENUES-1:0] head_entry;
+
+  // Open the ports
+  // TREADY is gated by rst_n directly so that no beat is taken in the first
+  // cycle of a reset, before the flops behind init_done have cleared.
+  assign venue_tready = {NUM_VENUES{rst_n && state.init_done}};
+  assign handshake = venue_tvalid & venue_tready;
+
+  // Stamp accepted beats
+  always_ff @(posedge clk) begin
+    capture_stamp <= time_ns;
+  end
+
+  // Decode pops
+  always_comb begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      pop[v] = queue.pop_valid && (queue.pop_venue == VENUE_INDEX_W'(v));
+    end
+  end
+
+  // Venue lanes and reserved queues
+  for (genvar v = 0; v < NUM_VENUES; v++) begin : g_venue
+    gz_ingress_lane #(
+        .NUM_SYMBOLS(NUM_SYMBOLS),
+        .POOL_DEPTH (POOL_DEPTH)
+    ) u_lane (
+        .clk(clk),
+        .rst_n(rst_n),
+        .handshake(handshake[v]),
+        .record(venue_tdata[v]),
+        .capture_stamp(capture_stamp),
+        .resync(config_bus.resync[v]),
+        .pool_limit(config_bus.active.pool_limit[v]),
+        .room(room[v]),
+        .write_valid(write_valid[v]),
+        .write_entry(write_entry[v]),
+        .spill_valid(spill_valid[v]),
+        .spill_entry(spill_entry[v]),
+        .spill_grant(spill_grant[v]),
+        .pool_count(pool_count[v]),
+        .backlogged(queue.backlogged[v]),
+        .pop(pop[v]),
+        .accepted(events.accepted[v]),
+        .rejected(events.rejected[v]),
+        .dropped(events.dropped[v]),
+        .gap(events.gap[v]),
+        .alive(events.alive[v]),
+        .resynced(events.resynced[v]),
+        .depth(events.depth[v])
+    );
+
+    gz_ingress_reserved #(
+        .RESERVED_DEPTH(RESERVED_DEPTH)
+    ) u_reserved (
+        .clk(clk),
+        .rst_n(rst_n),
+        .write_valid(write_valid[v]),
+        .write_entry(write_entry[v]),
+        .refill_reserve(refill_grant[v]),
+        .land_valid(land_valid && (land_venue == VENUE_INDEX_W'(v))),
+        .land_entry(land_entry),
+        .room(room[v]),
+        .release_take(queue.release_take[v]),
+        .unreleased(queue.unreleased[v]),
+        .release_stamp(queue.release_stamp[v]),
+        .pop(pop[v]),
+        .head_entry(head_entry[v])
+    );
+  end
+
+  // Shared pool
+  gz_pool #(
+      .NUM_VENUES(NUM_VENUES),
+      .POOL_DEPTH(POOL_DEPTH)
+  ) u_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .spill_valid(spill_valid),
+      .spill_entry(spill_entry),
+      .spill_grant(spill_grant),
+      .room(room),
+      .refill_grant(refill_grant),
+      .land_valid(land_valid),
+      .land_venue(land_venue),
+      .land_entry(land_entry),
+      .pool_count(pool_count)
+  );
+
+  // Register the popped head
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue.head_valid <= 1'b0;
+    end else begin
+      queue.head_valid <= queue.pop_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue.pop_valid) begin
+      queue.head_venue <= queue.pop_venue;
+      queue.head <= head_entry[queue.pop_venue];
+    end
+  end
+
+endmodule

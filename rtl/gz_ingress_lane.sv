@@ -1,0 +1,237 @@
+// Venue lane: capture, validation and placement
+
+module gz_ingress_lane #(
+    parameter  int NUM_SYMBOLS  = gz_pkg::NUM_SYMBOLS,
+    parameter  int POOL_DEPTH   = gz_pkg::POOL_DEPTH,
+    localparam int POOL_COUNT_W = $clog2(POOL_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Venue port
+    input logic handshake,
+    input logic [gz_pkg::RECORD_W-1:0] record,
+    input gz_pkg::stamp_t capture_stamp,
+
+    // Configuration
+    input logic resync,
+    input logic [gz_pkg::POOL_LIMIT_W-1:0] pool_limit,
+
+    // Reserved queue
+    input logic room,
+    output logic write_valid,
+    output gz_pkg::entry_t write_entry,
+
+    // Overflow path
+    output logic spill_valid,
+    output gz_pkg::entry_t spill_entry,
+    input logic spill_grant,
+    input logic [POOL_COUNT_W-1:0] pool_count,
+    output logic backlogged,
+
+    // Issue
+    input logic pop,
+
+    // Events
+    output logic accepted,
+    output logic rejected,
+    output logic dropped,
+    output logic gap,
+    output logic alive,
+    output logic resynced,
+    output logic [gz_pkg::DEPTH_W-1:0] depth
+);
+  import gz_pkg::*;
+
+  localparam int OCCUPANCY_W = POOL_LIMIT_W + 1;
+
+  // Capture stage
+  // Reserved record bits are ignored, and synthesis removes their flops.
+  logic capture_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  record_t capture_record;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Validation stage
+  logic [SEQ_W-1:0] expected;
+  logic expected_known;
+  logic resync_pending;
+  logic sets_expected;
+  logic behind;
+  logic ahead;
+  logic in_range;
+  logic crossed;
+  logic record_check;
+  logic record_heartbeat;
+  entry_t checked_entry;
+
+  // Placement stage
+  logic place_request;
+  logic place_reject;
+  logic place_heartbeat;
+  logic place_gap_ahead;
+  logic place_resynced;
+  entry_t place_entry;
+  logic gap_note;
+  logic overflow_busy;
+  logic spill_free;
+  logic [OCCUPANCY_W-1:0] occupancy;
+  logic under_limit;
+  logic to_spill;
+  logic drop;
+  logic stored;
+  entry_t marked_entry;
+
+  // Capture the beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_valid <= 1'b0;
+    end else begin
+      capture_valid <= handshake;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (handshake) begin
+      capture_record <= record_t'(record);
+    end
+  end
+
+  // Compare against the expected sequence number
+  assign record_heartbeat = capture_record.heartbeat;
+  assign record_check = capture_valid && !record_heartbeat;
+  assign sets_expected = !expected_known || resync_pending;
+  assign behind = !sets_expected && (capture_record.sequence_number < expected);
+  assign ahead = !sets_expected && (capture_record.sequence_number != expected);
+  assign in_range = (capture_record.symbol < 32'(NUM_SYMBOLS));
+  assign crossed = !capture_record.clear && (capture_record.bid_size != '0)
+      && (capture_record.ask_size != '0) && (capture_record.bid_price >= capture_record.ask_price);
+
+  always_ff @(posedge clk) begin
+    if (record_check && !behind) begin
+      expected <= capture_record.sequence_number + 1'b1;
+    end
+  end
+
+  // Track the expected number and RESYNC requests
+  // A request that arrives while an older one is consumed stays pending for
+  // the next record.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_known <= 1'b0;
+      resync_pending <= 1'b0;
+    end else begin
+      if (record_check) begin
+        expected_known <= 1'b1;
+      end
+      resync_pending <= resync || (resync_pending && !record_check);
+    end
+  end
+
+  // Form the entry
+  always_comb begin
+    checked_entry = '0;
+    checked_entry.stamp = capture_stamp;
+    checked_entry.clear = capture_record.clear;
+    checked_entry.ask_size = capture_record.ask_size;
+    checked_entry.bid_size = capture_record.bid_size;
+    checked_entry.ask_price = capture_record.ask_price;
+    checked_entry.bid_price = capture_record.bid_price;
+    checked_entry.symbol = capture_record.symbol[SYMBOL_W-1:0];
+  end
+
+  // Register the verdict
+  // A take-up is not reported when a newer request arrives in the same or the
+  // next cycle, so the control block keeps showing that request as waiting.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      place_request <= 1'b0;
+      place_reject <= 1'b0;
+      place_heartbeat <= 1'b0;
+      place_gap_ahead <= 1'b0;
+      place_resynced <= 1'b0;
+    end else begin
+      place_request <= record_check && !behind && in_range && !crossed;
+      place_reject <= record_check && (behind || !in_range || crossed);
+      place_heartbeat <= capture_valid && record_heartbeat;
+      place_gap_ahead <= record_check && !behind && ahead;
+      place_resynced <= record_check && resync_pending && !resync;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture_valid) begin
+      place_entry <= checked_entry;
+    end
+  end
+
+  // Choose reserved queue, spill register or drop
+  // The spill register can take a new entry in the cycle its old one is
+  // written to the pool, so a lone venue in the pool keeps one entry a cycle.
+  assign overflow_busy = spill_valid || (pool_count != '0);
+  assign spill_free = !spill_valid || spill_grant;
+  assign occupancy = OCCUPANCY_W'(pool_count) + OCCUPANCY_W'(spill_valid);
+  assign under_limit = (occupancy < OCCUPANCY_W'(pool_limit));
+  assign write_valid = place_request && room && !overflow_busy;
+  assign to_spill = place_request && !write_valid && spill_free && under_limit;
+  assign drop = place_request && !write_valid && !to_spill;
+  assign stored = write_valid || to_spill;
+
+  always_comb begin
+    marked_entry = place_entry;
+    marked_entry.gap = place_gap_ahead || gap_note;
+  end
+
+  assign write_entry = marked_entry;
+  assign backlogged  = overflow_busy;
+
+  // Carry a gap to the next stored entry
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_note <= 1'b0;
+    end else if (stored) begin
+      gap_note <= 1'b0;
+    end else if (drop || place_gap_ahead) begin
+      gap_note <= 1'b1;
+    end
+  end
+
+  // Hold the spill register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spill_valid <= 1'b0;
+    end else if (to_spill) begin
+      spill_valid <= 1'b1;
+    end else if (spill_grant) begin
+      spill_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (to_spill) begin
+      spill_entry <= marked_entry;
+    end
+  end
+
+  // Report events and depth
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted <= 1'b0;
+      rejected <= 1'b0;
+      dropped <= 1'b0;
+      gap <= 1'b0;
+      alive <= 1'b0;
+      resynced <= 1'b0;
+      depth <= '0;
+    end else begin
+      accepted <= stored || place_heartbeat;
+      rejected <= place_reject;
+      dropped <= drop;
+      gap <= place_gap_ahead || drop;
+      alive <= place_request || place_heartbeat;
+      resynced <= place_resynced && !resync;
+      depth <= depth + DEPTH_W'(stored) - DEPTH_W'(pop);
+    end
+  end
+
+endmodule

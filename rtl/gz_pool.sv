@@ -1,0 +1,242 @@
+// Shared ingress pool
+
+module gz_pool #(
+    parameter int NUM_VENUES = gz_pkg::NUM_VENUES,
+    parameter int POOL_DEPTH = gz_pkg::POOL_DEPTH,
+    localparam int VENUE_INDEX_W = (NUM_VENUES > 1) ? $clog2(NUM_VENUES) : 1,
+    localparam int POOL_INDEX_W = (POOL_DEPTH > 1) ? $clog2(POOL_DEPTH) : 1,
+    localparam int POOL_COUNT_W = $clog2(POOL_DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Spill registers
+    input logic [NUM_VENUES-1:0] spill_valid,
+    input gz_pkg::entry_t [NUM_VENUES-1:0] spill_entry,
+    output logic [NUM_VENUES-1:0] spill_grant,
+
+    // Reserved queue side
+    input logic [NUM_VENUES-1:0] room,
+    output logic [NUM_VENUES-1:0] refill_grant,
+    output logic land_valid,
+    output logic [VENUE_INDEX_W-1:0] land_venue,
+    output gz_pkg::entry_t land_entry,
+
+    // Entries held per venue, refills in flight included
+    output logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count
+);
+  import gz_pkg::entry_t;
+  import gz_pkg::ENTRY_W;
+
+  localparam int READ_LATENCY = 1;
+
+  // Free list
+  logic [POOL_INDEX_W-1:0] free_list[POOL_DEPTH];
+  logic [POOL_INDEX_W-1:0] free_head;
+  logic [POOL_INDEX_W-1:0] free_tail;
+  logic [POOL_COUNT_W-1:0] free_count;
+  logic free_pending_valid;
+  logic [POOL_INDEX_W-1:0] free_pending_index;
+  logic free_list_empty;
+  logic free_pop;
+  logic free_push;
+  logic free_bypass;
+
+  // Per-venue lists
+  logic [POOL_INDEX_W-1:0] link[POOL_DEPTH];
+  logic [NUM_VENUES-1:0][POOL_INDEX_W-1:0] list_head;
+  logic [NUM_VENUES-1:0][POOL_INDEX_W-1:0] list_tail;
+  logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count;
+
+  // Spill write
+  logic alloc_ready;
+  logic [POOL_INDEX_W-1:0] alloc_index;
+  logic spill_go;
+  logic [VENUE_INDEX_W-1:0] spill_venue;
+  entry_t spill_data;
+
+  // Refill read
+  logic [NUM_VENUES-1:0] refill_request;
+  logic refill_go;
+  logic [VENUE_INDEX_W-1:0] refill_venue;
+  logic [POOL_INDEX_W-1:0] refill_index;
+  logic link_write;
+  logic [POOL_INDEX_W-1:0] link_write_index;
+  logic [POOL_INDEX_W-1:0] link_read_data;
+  logic link_bypass;
+  logic [POOL_INDEX_W-1:0] next_head;
+
+  // Landing pipeline
+  logic [READ_LATENCY-1:0] land_pipe_valid;
+  logic [READ_LATENCY-1:0][VENUE_INDEX_W-1:0] land_pipe_venue;
+  logic [ENTRY_W-1:0] read_data;
+
+  // Check the depth is a power of two
+  if ((POOL_DEPTH & (POOL_DEPTH - 1)) != 0) begin : g_depth_check
+    $error("POOL_DEPTH must be a power of two");
+  end
+
+  // Pick the entry for a spill write
+  // An entry freed by a refill reaches the free list one cycle after its
+  // data read, so a spill handed that entry never writes the word being read.
+  assign free_list_empty = (free_count == '0);
+  assign alloc_ready = !free_list_empty || free_pending_valid;
+  assign alloc_index = free_list_empty ? free_pending_index : free_list[free_head];
+
+  // Grant one spill write
+  gz_ingress_arbiter #(
+      .WIDTH(NUM_VENUES)
+  ) u_spill_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(spill_valid & {NUM_VENUES{alloc_ready}}),
+      .grant(spill_grant),
+      .grant_index(spill_venue),
+      .grant_valid(spill_go)
+  );
+
+  assign spill_data = spill_entry[spill_venue];
+
+  // Grant one refill read
+  always_comb begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      refill_request[v] = (list_count[v] != '0) && room[v];
+    end
+  end
+
+  gz_ingress_arbiter #(
+      .WIDTH(NUM_VENUES)
+  ) u_refill_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(refill_request),
+      .grant(refill_grant),
+      .grant_index(refill_venue),
+      .grant_valid(refill_go)
+  );
+
+  assign refill_index = list_head[refill_venue];
+
+  // Chase the link of the refilled entry
+  // A one-entry list appended in the same cycle takes its new head from the
+  // spill write, because the link word is written at the end of this cycle.
+  assign link_write = spill_go && (list_count[spill_venue] != '0);
+  assign link_write_index = list_tail[spill_venue];
+  assign link_read_data = link[refill_index];
+  assign link_bypass = spill_go && refill_go && (spill_venue == refill_venue)
+      && (list_count[refill_venue] == POOL_COUNT_W'(1));
+  assign next_head = link_bypass ? alloc_index : link_read_data;
+
+  always_ff @(posedge clk) begin
+    if (link_write) begin
+      link[link_write_index] <= alloc_index;
+    end
+  end
+
+  // Update list heads and tails
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      if (refill_go && (refill_venue == VENUE_INDEX_W'(v))) begin
+        list_head[v] <= next_head;
+      end else if (spill_go && (spill_venue == VENUE_INDEX_W'(v)) && (list_count[v] == '0)) begin
+        list_head[v] <= alloc_index;
+      end
+      if (spill_go && (spill_venue == VENUE_INDEX_W'(v))) begin
+        list_tail[v] <= alloc_index;
+      end
+    end
+  end
+
+  // Count listed and held entries
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_count <= '0;
+      pool_count <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        list_count[v] <= list_count[v] + POOL_COUNT_W'(spill_grant[v])
+            - POOL_COUNT_W'(refill_grant[v]);
+        pool_count[v] <= pool_count[v] + POOL_COUNT_W'(spill_grant[v])
+            - POOL_COUNT_W'(land_valid && (land_venue == VENUE_INDEX_W'(v)));
+      end
+    end
+  end
+
+  // Recycle refilled entries
+  assign free_pop = spill_go && !free_list_empty;
+  assign free_bypass = spill_go && free_list_empty;
+  assign free_push = free_pending_valid && !free_bypass;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_pending_valid <= 1'b0;
+    end else begin
+      free_pending_valid <= refill_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refill_go) begin
+      free_pending_index <= refill_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < POOL_DEPTH; i++) begin
+        free_list[i] <= POOL_INDEX_W'(i);
+      end
+      free_head  <= '0;
+      free_tail  <= '0;
+      free_count <= POOL_COUNT_W'(POOL_DEPTH);
+    end else begin
+      if (free_push) begin
+        free_list[free_tail] <= free_pending_index;
+        free_tail <= free_tail + 1'b1;
+      end
+      if (free_pop) begin
+        free_head <= free_head + 1'b1;
+      end
+      free_count <= free_count + POOL_COUNT_W'(free_push) - POOL_COUNT_W'(free_pop);
+    end
+  end
+
+  // Pool data
+  gz_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(POOL_DEPTH),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_data (
+      .clk(clk),
+      .write_enable(spill_go),
+      .write_address(alloc_index),
+      .write_data(spill_data),
+      .read_enable(refill_go),
+      .read_address(refill_index),
+      .read_data(read_data)
+  );
+
+  // Track refills until their data arrives
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      land_pipe_valid <= '0;
+    end else begin
+      land_pipe_valid[0] <= refill_go;
+      for (int stage = 1; stage < READ_LATENCY; stage++) begin
+        land_pipe_valid[stage] <= land_pipe_valid[stage-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    land_pipe_venue[0] <= refill_venue;
+    for (int stage = 1; stage < READ_LATENCY; stage++) begin
+      land_pipe_venue[stage] <= land_pipe_venue[stage-1];
+    end
+  end
+
+  assign land_valid = land_pipe_valid[READ_LATENCY-1];
+  assign land_venue = land_pipe_venue[READ_LATENCY-1];
+  assign land_entry = entry_t'(read_data);
+
+endmodule
