@@ -41,4 +41,4 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include tools/flow.mk
--include dv/dv.mk
+include dv/dv.mk

@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+# Mutant runs
+
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = pathlib.Path(__file__).resolve().parent
+TABLE = HERE / "mutants.tsv"
+UNITS = HERE / "units.txt"
+WAIVED = HERE / "waived.txt"
+WORK = ROOT / "build" / "mutants"
+COPY = ["rtl", "dv", "tools", "Makefile"]
+RUN_TIMEOUT = 1500
+
+
+def read_list(path: pathlib.Path) -> dict[str, str]:
+    # Read name and reason lines
+    entries = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].split(None, 1)
+            if words:
+                entries[words[0]] = words[1].strip() if len(words) > 1 else ""
+    return entries
+
+
+def run(row: dict) -> tuple[str, str]:
+    # Apply the fault to a copy of the tree
+    tree = WORK / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for name in COPY:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy(source, tree / name)
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "gone", "line no longer matches the table"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    # Run the test named in the table against the copy
+    try:
+        result = subprocess.run(
+            [sys.executable, "dv/run_tests.py", "--simulator", "sim", "--jobs", "1",
+             "--known", "/dev/null", "--tests", row["test"]],
+            cwd=tree, capture_output=True, text=True, timeout=RUN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "timeout", f"no result within {RUN_TIMEOUT} s"
+    output = result.stdout + result.stderr
+    if "compile failed" in output:
+        return "no-build", "the mutant does not compile"
+    if "timed out" in output:
+        return "timeout", "the simulation hit its wall-clock limit"
+    if result.returncode == 0 and "1 passed, 0 failed" in output:
+        return "survived", "the test passed"
+    if "0 passed, 1 failed" in output:
+        reason = next((line for line in output.splitlines() if line.startswith("FAIL")), "FAIL")
+        return "killed", " ".join(reason.split()[2:])[:120]
+    return "error", "the runner gave no result line"
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
+    parser.add_argument("--jobs", type=int, default=8)
+    args = parser.parse_args()
+
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    enabled = read_list(UNITS)
+    waived = read_list(WAIVED)
+    chosen = [row for row in rows if args.all or row["unit"] in enabled]
+    print(f"mutants: {len(chosen)} of {len(rows)} rows, units {' '.join(sorted(enabled))}", flush=True)
+    if not chosen:
+        print("mutants: no unit enabled")
+        return 1
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        results = pool.map(run, chosen)
+        for row, (status, detail) in zip(chosen, results):
+            ok = status == "killed" or (status == "survived" and row["id"] in waived)
+            failed += not ok
+            note = f" (waived: {waived[row['id']]})" if row["id"] in waived and status == "survived" else ""
+            print(f"{'PASS' if ok else 'FAIL'}  {row['id']} {row['unit']:<20} {status:<9} "
+                  f"{row['test']:<28} {detail}{note}", flush=True)
+    print(f"{len(chosen) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
