@@ -22,11 +22,16 @@ lint-verilator:
 	    -GBUILD=$$( [ $$build = montage ] && echo 1 || echo 0 ) || exit 1; \
 	done
 
+# Sized casts of integer constants are signed, and every such operand in the
+# design is a nonnegative constant, so sign-compare and sign-conversion are off.
+# Package items that only some units use are not warned about either.
+SLANG_WAIVERS := -Wno-unused-def -Wno-sign-compare -Wno-sign-conversion -Wno-unused-package-typedef
+
 lint-slang:
 	@for build in $(BUILDS); do \
 	  echo "lint: slang $$build"; \
-	  slang -f $(RTL_LIST) --top $(TOP) -Weverything -Wno-unused-def -Wno-padding \
-	    -G BUILD=$$( [ $$build = montage ] && echo 1 || echo 0 ) -q || exit 1; \
+	  slang -f $(RTL_LIST) --top $(TOP) -Weverything $(SLANG_WAIVERS) --error-limit 50 \
+	    -G BUILD=gz_pkg::BUILD_$$(echo $$build | tr a-z A-Z) -q -Werror || exit 1; \
 	done
 
 # Formal proofs
@@ -41,4 +46,5 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 include tools/flow.mk
+include tools/synth.mk
 include dv/dv.mk

@@ -113,8 +113,10 @@ def run_test(simulator, test):
     variables = {"BUILD": test["build"], "SEED": seed, "TEST_NAME": name, "TEST_DIR": relative, "SIM_OUT": OUT,
                  "PLUSARGS": " ".join(plusargs)}
     if unit:
-        variables.update({"SIM_FILES": f"dv/unit/{unit}/{unit}.f", "SIM_TOP": f"tb_gz_{unit}",
-                          "DUT_MODULE": f"gz_{unit}"})
+        options = dict(word[1:].split("=", 1) for word in plusargs if word[:5] in ("+TOP=", "+DUT="))
+        variables.update({"SIM_FILES": f"dv/unit/{unit}/{unit}.f", "SIM_TOP": options.get("TOP", f"tb_gz_{unit}"),
+                          "DUT_MODULE": options.get("DUT", f"gz_{unit}"),
+                          "PLUSARGS": " ".join(word for word in plusargs if word[:5] not in ("+TOP=", "+DUT="))})
     log_path = os.path.join(directory, "sim.log")
     started = time.time()
     code = make(f"{simulator}-run", variables, log_path, TEST_TIMEOUT)

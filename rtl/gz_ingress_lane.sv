@@ -103,7 +103,7 @@ module gz_ingress_lane #(
   assign sets_expected = !expected_known || resync_pending;
   assign behind = !sets_expected && (capture_record.sequence_number < expected);
   assign ahead = !sets_expected && (capture_record.sequence_number != expected);
-  assign in_range = (capture_record.symbol < 32'(NUM_SYMBOLS));
+  assign in_range = (capture_record.symbol < NUM_SYMBOLS);
   assign crossed = !capture_record.clear && (capture_record.bid_size != '0)
       && (capture_record.ask_size != '0) && (capture_record.bid_price >= capture_record.ask_price);
 

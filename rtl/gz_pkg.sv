@@ -172,12 +172,6 @@ package gz_pkg;
 
   localparam int MONTAGE_RESULT_W = $bits(montage_result_t);
 
-  // Flags derived from a result and left out of the change check
-  typedef struct packed {
-    logic crossed;
-    logic locked;
-  } market_flags_t;
-
   // Beat flag byte
   typedef struct packed {
     logic reserved;

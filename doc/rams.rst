@@ -1,0 +1,92 @@
+RAM mapping
+===========
+
+Every RAM of the block is an instance of the wrapper ``gz_ram_1r1w``, with one
+read port and one write port on the block clock. The wrapper keeps an array of
+up to 4,096 bits in flops. A larger array is built from the ASAP7 register-file
+macros, which have a read port and a write port of their own, so one read and
+one write can be done in every cycle without a scheme on top.
+
+Wrapper behaviour
+-----------------
+
+The ports and their behaviour are the same whichever way an array is built.
+
+======================  ==================================================
+Rule                    Behaviour
+======================  ==================================================
+Read latency            ``read_data`` shows the word ``READ_LATENCY`` cycles
+                        after ``read_enable`` (at least 1).
+Idle read port          The first read stage holds the last word read while
+                        ``read_enable`` is low. Later stages shift every cycle.
+Write                   The word is written at the clock edge, and a read in a
+                        later cycle returns it.
+Same-address collision  A read and a write of one address in one cycle
+                        return undefined data. The simulation models return
+                        the inverted old word, so a caller that depends on it
+                        fails its tests.
+======================  ==================================================
+
+Macro tiling
+------------
+
+An array of ``DEPTH`` words of ``WIDTH`` bits is cut into banks of macro words
+and columns of 64 bits. Arrays deeper than 64 words use ``fakeregfile_128x64``,
+and shallower ones use ``fakeregfile_64x64``. The high address bits select the
+bank, and only that bank is read or written. The last column is padded with
+zeros. The write mask is tied high.
+
+The macro output has no enable, so the wrapper registers the bank of each read
+and selects that bank's output for the first read stage. Later stages, when
+``READ_LATENCY`` is over 1, are flops behind the select. The select tree
+therefore sits between the macro output and the next register, which leaves
+most of a cycle for it at two-cycle latency.
+
+The tiling relies on the macro holding its read output while ``ren_in`` is low,
+which gives the idle-port rule above. The Liberty views do not state it, so
+you must check it against the data sheet of any real macro that replaces these.
+
+Arrays of 32 words or fewer stay in flops at any width, because the smallest
+macro used has 64 words. The shipped builds have no such array over 4,096
+bits, and synthesis refuses one over 4,608 bits. The formal harnesses use them
+at reduced sizes (an 8-word montage egress FIFO, for example).
+
+The one-port ``fakeram`` macros are not used. A one-read one-write RAM built
+from them needs banking with a conflict buffer or a doubled clock, and the
+register files are already denser than the one-port macros (about 0.034 um²
+per bit against 0.042 um²).
+
+RAMs of the block
+-----------------
+
+The counts are for 8,192 symbols.
+
+=====================  ======  ==========  =======  =======  ===============
+RAM                    Words   Bits        Latency  Count    Macros
+=====================  ======  ==========  =======  =======  ===============
+Quote table slice      8,192   176         2        16       3,072 of 128x64
+Last value (nbbo)      8,192   122         2        1        128 of 128x64
+Last value (montage)   8,192   760         2        1        768 of 128x64
+Pool data              512     191         1        1        12 of 128x64
+Egress FIFO (nbbo)     64      256         2        1        4 of 64x64
+Egress FIFO (montage)  64      1,024       2        1        16 of 64x64
+=====================  ======  ==========  =======  =======  ===============
+
+The nbbo build places 3,212 macros of 128 words and 4 of 64 words. The montage
+build places 3,852 and 16 in RTL, but its netlist has 2,828 of 128 words.
+The montage build never reads the quote time, so synthesis removes the third
+column of every quote table slice (1,024 macros), which holds only quote-time
+bits.
+
+The pool link array and free list (512 words of 9 bits) are kept in flops,
+outside the wrapper, because every free-list entry is set at reset. Synthesis
+accepts flop arrays up to 4,608 bits for them.
+
+Simulation models
+-----------------
+
+``rtl/macros`` contains a simulation model of each macro that the wrapper uses,
+named as the macro and with its pins. Simulation and synthesis read the same
+wrapper. In synthesis the macro's Liberty cell takes the place of the model.
+The unit testbench in ``dv/unit/ram`` compares the wrapper against its rules
+for the shapes above, with random reads, writes, collisions and idle cycles.
