@@ -161,7 +161,7 @@ cycle.
 Dropping never changes another venue's storage or timing.
 
 The venue's depth is the number of its stored entries that have not yet been
-issued (reserved entries, spill register and pool entries). MAX_DEPTH records
+issued (reserved entries, spill register, pool entries and a refill in flight). MAX_DEPTH records
 its largest value.
 
 Ordering and fairness

@@ -99,10 +99,12 @@ module gz_venue_state #(
   end
 
   // Subtract each half of the age
+  // The registered copy of time_ns is used, because the port arrives late in
+  // the cycle and a 32-bit subtract does not fit behind its input delay.
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VENUES; v++) begin
-      {low_borrow[v], low_age[v]} <= {1'b0, time_ns[HALF_W-1:0]} - {1'b0, liveness[v][HALF_W-1:0]};
-      high_age[v] <= time_ns[TIME_W-1:HALF_W] - liveness[v][TIME_W-1:HALF_W];
+      {low_borrow[v], low_age[v]} <= {1'b0, time_history[0][HALF_W-1:0]} - {1'b0, liveness[v][HALF_W-1:0]};
+      high_age[v] <= time_history[0][TIME_W-1:HALF_W] - liveness[v][TIME_W-1:HALF_W];
     end
     timeout <= config_bus.active.stale_timeout;
   end

@@ -10,6 +10,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gz_model as gz  # noqa: E402
 
 ENUMERATION_LIMIT = 200_000
+NO_ENTRIES = [None] * gz.NUM_VENUES
 
 
 class CheckError(Exception):
@@ -63,30 +64,65 @@ class Run:
         if self.mode not in ("exact", "rules"):
             raise CheckError("expect.txt has no MODE line")
         self.inits = []
-        self.accepts = []
-        self.egress = []
-        self.wdone = []
-        self.rdone = []
+        observed = []
         for number, words in read_lines(os.path.join(directory, "observed.txt")):
             try:
                 kind = words[0]
                 if kind == "INIT":
                     self.inits.append(int(words[1]))
-                elif kind == "ACCEPT":
-                    self.accepts.append((int(words[1]), int(words[2]), int(words[3]), int(words[4], 16)))
+                    if len(self.inits) > 1:
+                        observed.append(Segment())
+                    continue
+                if not observed:
+                    observed.append(Segment())
+                segment = observed[-1]
+                if kind == "ACCEPT":
+                    segment.accepts.append((int(words[1]), int(words[2]), int(words[3]), int(words[4], 16)))
                 elif kind == "EGRESS":
-                    self.egress.append((int(words[1]), int(words[2], 16), len(words[2])))
+                    segment.egress.append((int(words[1]), int(words[2], 16), len(words[2])))
                 elif kind in ("WDONE", "RDONE"):
                     record = (int(words[1]), int(words[2], 16), int(words[3], 16), parse_response(words[4]))
-                    (self.wdone if kind == "WDONE" else self.rdone).append(record)
+                    (segment.wdone if kind == "WDONE" else segment.rdone).append(record)
                 else:
                     raise ValueError(kind)
             except (ValueError, IndexError, KeyError):
                 raise CheckError("observed.txt line %d cannot be parsed: %s" % (number, " ".join(words)))
-        if self.build is None and self.egress:
-            self.build = "nbbo" if self.egress[0][2] <= 64 else "montage"
+        if not observed:
+            observed.append(Segment())
+        stimulus = gz.split_segments(self.events, self.timeline)
+        if len(stimulus) != len(observed):
+            raise CheckError("stimulus has %d reset segments but observed.txt has %d"
+                             % (len(stimulus), len(observed)))
+        last = len(stimulus) - 1
+        for index, (segment, (events, timeline)) in enumerate(zip(observed, stimulus)):
+            segment.index = index
+            segment.last = index == last
+            segment.events = events
+            segment.timeline = timeline
+            segment.directory = directory
+            segment.num_symbols = self.num_symbols
+            segment.mode = self.mode
+            segment.baseline = self.baseline
+            # Figures and end-of-run checks belong to the segment that runs to the end
+            segment.checks = self.checks if segment.last else []
+        self.segments = observed
+        egress = [beat for segment in observed for beat in segment.egress]
+        if self.build is None and egress:
+            self.build = "nbbo" if egress[0][2] <= 64 else "montage"
         if self.build is None:
             raise CheckError("build unknown: no CHECK BUILD line and no egress beat")
+        for segment in observed:
+            segment.build = self.build
+
+
+class Segment:
+    """Observation between one initialization and the next reset, or the end."""
+
+    def __init__(self):
+        self.accepts = []
+        self.egress = []
+        self.wdone = []
+        self.rdone = []
 
 
 # Report
@@ -108,8 +144,6 @@ class Report:
 
 def align_cycles(run, report):
     """Shift observed cycles onto the stimulus numbering."""
-    if any(e.kind == "RESET" for e in run.events):
-        raise CheckError("RESET in a checked case is not supported by check.py")
     stim = sorted((e.cycle, e.args[0], e.args[1]) for e in run.events if e.kind == "BEAT")
     seen = sorted((c, v, d) for c, v, _, d in run.accepts)
     if len(stim) != len(seen):
@@ -360,10 +394,13 @@ class Checker:
         self.report = report
         self.build = run.build
         self.conforming = 0
+        self.every = 0
         self.exact_drops = {}
         for check in run.checks:
             if check[0] == "CONFORMING":
                 self.conforming = int(check[1], 16)
+            if check[0] == "EVERY":
+                self.every = int(check[1], 16)
             if check[0] == "DROPS":
                 self.exact_drops[int(check[1])] = int(check[2])
 
@@ -553,22 +590,59 @@ class Checker:
             if dropped is not None and not mandatory <= dropped <= possible:
                 self.report.fail("venue %d DROPPED is %d but its gap flags allow %d to %d"
                                  % (venue, dropped, mandatory, possible))
+            if self.every >> venue & 1:
+                status = self.every_entry_publishes(venue, dropped)
             self.status.append(status)
         for venue, count in self.exact_drops.items():
             if self.dropped[venue] != count:
                 self.report.fail("venue %d dropped %s records, expected %d" % (venue, self.dropped[venue], count))
+
+    def every_entry_publishes(self, venue, dropped):
+        """Settle each entry of a venue whose every stored record changes its result.
+
+        An entry without a beat was then dropped, so the unpublished entries must
+        number exactly DROPPED and each run of them must end at a gap-flagged beat.
+        """
+        entries = self.entries[venue]
+        published = dict((k, position) for position, k in self.published[venue])
+        status = ["stored" if k in published else "dropped" for k in range(len(entries))]
+        missing = status.count("dropped")
+        if entries and dropped is None:
+            self.report.fail("venue %d has no counter read, so its %d unpublished entries cannot be settled"
+                             % (venue, missing))
+        elif missing != (dropped or 0):
+            self.report.fail("venue %d has %d entries without a beat but DROPPED is %d"
+                             % (venue, missing, dropped or 0))
+        lost = 0
+        for k in range(1, len(entries)):
+            if k in published and status[k - 1] == "dropped":
+                position = published[k]
+                if not self.beats[position][1].flags & gz.FLAG_GAP:
+                    lost += 1
+                    if lost <= 5:
+                        self.report.fail("venue %d entry %d (cycle %d) has no beat and the next beat %d "
+                                         "has no gap flag" % (venue, k - 1, entries[k - 1].cycle, position))
+        self.report.note("venue %d: %d entries, %d published, %d without a beat, DROPPED %s"
+                         % (venue, len(entries), len(published), missing, dropped))
+        return status
 
     def index_entries(self):
         self.by_symbol = [defaultdict(list) for _ in range(gz.NUM_VENUES)]
         self.cycles = []
         self.stamps = []
         self.positions = []
+        self.published_index = []
         for venue in range(gz.NUM_VENUES):
             for entry in self.entries[venue]:
                 self.by_symbol[venue][entry.symbol].append(entry.index)
             self.cycles.append([e.cycle for e in self.entries[venue]])
             self.stamps.append([e.stamp for e in self.entries[venue]])
             self.positions.append([p for p, _ in self.published[venue]])
+            self.published_index.append([k for _, k in self.published[venue]])
+        self.symbol_columns = {}
+        for venue in range(gz.NUM_VENUES):
+            for symbol, indexes in self.by_symbol[venue].items():
+                self.symbol_columns.setdefault(symbol, [None] * gz.NUM_VENUES)[venue] = indexes
 
     # Results
 
@@ -588,25 +662,74 @@ class Checker:
         values.append(None)
         return values
 
-    def candidates(self, position, cycle, symbol, own):
-        columns = []
+    def windows(self, position, cycle, symbol, own):
+        """Return each column's window of entries and one row drawn from its values.
+
+        A column's values are its chain below low and the entries of the symbol in
+        [low, high). The row takes each venue's latest value that is older than the
+        op by stamp (a sweep op takes the latest possible value), which is most
+        often the row the op really saw, so a match on it settles the beat without
+        listing every column.
+        """
+        windows = []
+        row = []
+        own_venue = own.venue if own is not None else -1
+        limit = cycle - 2
+        columns = self.symbol_columns.get(symbol, NO_ENTRIES)
         for venue in range(gz.NUM_VENUES):
-            if own is not None and venue == own.venue:
-                columns.append([own.quote])
+            if venue == own_venue:
+                windows.append(None)
+                row.append(own.quote)
                 continue
-            published = self.published[venue]
+            indexes = columns[venue]
+            if not indexes:
+                windows.append((0, 0))
+                row.append(None)
+                continue
+            published = self.published_index[venue]
             slot = bisect.bisect_left(self.positions[venue], position)
-            low = published[slot - 1][1] + 1 if slot > 0 else 0
-            high = published[slot][1] if slot < len(published) else len(self.entries[venue])
-            high = min(high, bisect.bisect_left(self.cycles[venue], cycle - 2))
-            if own is not None and self.conforming >> venue & 1 and self.conforming >> own.venue & 1:
-                if venue < own.venue:
-                    bound = bisect.bisect_right(self.stamps[venue], own.stamp)
+            low = published[slot - 1] + 1 if slot > 0 else 0
+            high = published[slot] if slot < len(published) else len(self.entries[venue])
+            cycles = self.cycles[venue]
+            if high and cycles[high - 1] >= limit:
+                high = bisect.bisect_left(cycles, limit, 0, high)
+            stamps = self.stamps[venue]
+            if own is not None and self.conforming >> venue & 1 and self.conforming >> own_venue & 1:
+                if venue < own_venue:
+                    bound = bisect.bisect_right(stamps, own.stamp)
                 else:
-                    bound = bisect.bisect_left(self.stamps[venue], own.stamp)
+                    bound = bisect.bisect_left(stamps, own.stamp)
                 low, high = max(low, bound), min(high, bound)
             if high < low:
                 high = low
+            windows.append((low, high))
+
+            # Pick the latest value that the op can have seen
+            first = bisect.bisect_left(indexes, low)
+            k = bisect.bisect_left(indexes, high, first) - 1
+            status = self.status[venue]
+            while k >= first:
+                index = indexes[k]
+                if status[index] != "dropped" and (
+                        own is None or stamps[index] < own.stamp
+                        or (stamps[index] == own.stamp and venue < own_venue)):
+                    break
+                k -= 1
+            if k < first:
+                k = first - 1
+                while k >= 0 and status[indexes[k]] == "dropped":
+                    k -= 1
+            row.append(self.entries[venue][indexes[k]].quote if k >= 0 else None)
+        return windows, row
+
+    def candidates(self, windows, symbol, own):
+        """List every possible value of each column."""
+        columns = []
+        for venue, window in enumerate(windows):
+            if window is None:
+                columns.append([own.quote])
+                continue
+            low, high = window
             values = self.chain(venue, symbol, low)
             indexes = self.by_symbol[venue].get(symbol, [])
             for k in range(bisect.bisect_left(indexes, low), bisect.bisect_left(indexes, high)):
@@ -627,7 +750,8 @@ class Checker:
             if beat.flags & gz.FLAG_LIVE and own is None:
                 continue
             config = configs[beat.epoch]
-            columns = self.candidates(position, cycle, beat.symbol, own)
+            windows, row = self.windows(position, cycle, beat.symbol, own)
+            columns = None
             lower = current
             if own is not None:
                 while lower + 1 < len(phases) and phases[lower + 1][1] < own.cycle:
@@ -637,6 +761,11 @@ class Checker:
             try:
                 while p < len(phases) and (p == lower or phases[p][0] <= cycle):
                     mask = gz.effective_mask(config, phases[p][2], phases[p][3])
+                    if gz.consolidate(self.build, row, mask, config) == beat.result:
+                        chosen = p
+                        break
+                    if columns is None:
+                        columns = self.candidates(windows, beat.symbol, own)
                     if feasible(self.build, beat.result, columns, mask, config):
                         chosen = p
                         break
@@ -708,7 +837,10 @@ class Checker:
                     if worst > limit:
                         report.fail("latency %d cycles is above %d" % (worst, limit))
             elif name == "NODROP":
+                venues = int(check[1], 16) if len(check) > 1 else 0xFFFF
                 for venue in range(gz.NUM_VENUES):
+                    if not venues >> venue & 1:
+                        continue
                     if self.entries[venue] and self.dropped[venue] is None:
                         report.fail("venue %d has no counter read, so drops cannot be checked" % venue)
                     elif self.dropped[venue]:
@@ -728,8 +860,30 @@ class Checker:
                     report.note("dropped records of venues %04x: %d (allowed %d to %d)" % (mask, sum(values), low, high))
                     if not low <= sum(values) <= high:
                         report.fail("dropped sum %d is outside %d to %d" % (sum(values), low, high))
-            elif name not in ("CONFORMING", "DROPS", "FINAL"):
+            elif name == "EXACT":
+                self.exact()
+            elif name not in ("CONFORMING", "DROPS", "FINAL", "EVERY"):
                 raise CheckError("unknown check %s" % name)
+
+    def exact(self):
+        """Compare the segment's beats with the model's, bit for bit."""
+        model = gz.Block(self.build, self.run.num_symbols)
+        try:
+            expected = model.run(self.run.events, self.run.timeline)
+        except gz.AmbiguousOrder as reason:
+            self.report.fail("exact: the model cannot order this segment: %s" % reason)
+            return
+        seen = [value for _, value, _ in self.run.egress]
+        wrong = 0
+        for position, (want, got) in enumerate(zip(expected, seen)):
+            if want != got:
+                wrong += 1
+                if wrong <= 5:
+                    self.report.fail("exact: beat %d is %s, expected %s" % (
+                        position, gz.beat_hex(self.build, got), gz.beat_hex(self.build, want)))
+        if len(expected) != len(seen):
+            self.report.fail("exact: %d beats seen, %d expected" % (len(seen), len(expected)))
+        self.report.note("exact: %d beats compared, %d differ" % (min(len(seen), len(expected)), wrong))
 
     def throughput(self, updates, target):
         stored = sum(len(e) for e in self.entries)
@@ -755,7 +909,7 @@ class Checker:
             self.report.fail("isolation: no BASELINE line")
             return
         try:
-            base_run = Run(self.run.baseline)
+            base_run = Run(self.run.baseline).segments[-1]
             base_checker = Checker(base_run, Report())
             base_checker.check()
         except (CheckError, OSError) as reason:
@@ -815,7 +969,10 @@ def main():
     try:
         run = Run(sys.argv[1])
         print("check: %s, %s build, %s mode" % (sys.argv[1], run.build, run.mode))
-        Checker(run, report).check()
+        for segment in run.segments:
+            if len(run.segments) > 1:
+                report.note("segment %d of %d" % (segment.index + 1, len(run.segments)))
+            Checker(segment, report).check()
     except CheckError as reason:
         report.fail(str(reason))
     if report.failures:

@@ -37,6 +37,7 @@ class Case:
         self.regs = []
         self.end_cycle = None
         self.baseline = None
+        self.segments = []
 
     # Venue beats
 
@@ -124,6 +125,14 @@ class Case:
 
     def last_cycle(self):
         return max(event.cycle for event in self.events)
+
+    def reset(self, cycle, length):
+        """Hold reset from cycle; later events count from the next cycle 0."""
+        if any(e.kind == "BEAT" and e.cycle >= cycle for e in self.events):
+            raise ValueError("%s: venue beat at or after the reset cycle %d" % (self.name, cycle))
+        self.segments.append((self.events, gz.Event("RESET", cycle, (length,))))
+        self.events = []
+        self.beat_cycles = set()
 
     def end(self, cycle):
         self.end_cycle = cycle
@@ -735,6 +744,194 @@ def montage_halted_same_price(case):
     case.clear(320, 5, 540)
 
 
+# Flooding venue beside conforming ones
+
+def flood(case, venue, start, stop, symbols, first_symbol):
+    """One record per cycle, each raising its symbol's prices so that every stored one publishes."""
+    for k, cycle in enumerate(range(start, stop)):
+        case.update(cycle, venue, first_symbol + k % symbols, 10_000 + k, 1 + k % 900,
+                    30_000 + k, 1 + k % 900)
+
+
+@case(BOTH, "rules")
+def pool_flood_pairs(case):
+    case.configure(0, share={0: 4}, pool_limit={0: 512})
+    # Hold egress at first so that venue 0 starts with a full overflow path
+    case.ready(0, 0)
+    case.ready(800, 1)
+    pairs = 240
+    cycle = 1000
+    offsets = (1, -1, 1, -1, 0, 2, -2, 1, -1, 3, -3)
+    for k in range(pairs):
+        offset = offsets[k % len(offsets)]
+        first = cycle + max(0, -offset)
+        symbol = 100 + k
+        # Venue 8 wins the bid and venue 1 the ask, so both ops publish in either order
+        case.update(first, 1, symbol, 9_990, 10, 10_005, 10)
+        case.update(first + offset, 8, symbol, 10_000, 20, 10_008, 20)
+        cycle += 47 + k % 13
+    flood(case, 0, 100, cycle + 200, 2048, 4096)
+    case.read_counters(cycle + 1500)
+    case.checks.append("CONFORMING 0102")
+    case.checks.append("EVERY 0103")
+    case.checks.append("NODROP 0102")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def isolation_during_sweep(case):
+    isolation(case, True)
+    case.configure(5_000, mask=0x7FFF, tie_rule=gz.TIE_TIME_RANK)
+    case.configure(12_000, mask=0xFFFF)
+    case.read_status_every(4_000, 20_000, 400)
+    # Run on until the last sweep has covered every symbol
+    case.read_counters(12_000 + 70_000)
+    case.checks.append("NODROP fffe")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def pool_fill_running(case):
+    case.configure(0, pool_limit={0: 512})
+    start, stop = 200, 12_200
+    for venue in range(1, gz.NUM_VENUES):
+        for k, cycle in enumerate(bucket_arrivals(case.rng, start, stop, 0.02)):
+            case.update(cycle, venue, 256 * venue + k % 256, 10_000 + k, 1 + k % 500, 20_000 + k, 1 + k % 500)
+    flood(case, 0, start, stop, 4096, 4096)
+    case.read_counters(stop + 1500)
+    case.checks.append("CONFORMING fffe")
+    case.checks.append("EVERY ffff")
+    case.checks.append("NODROP fffe")
+    case.checks.append("FINAL")
+
+
+# Operations that meet on one symbol
+
+@case(BOTH, "exact")
+def undo_within_pipeline(case):
+    cycle = 100
+    for repeat in range(3):
+        for delta in range(8):
+            # A raises venue 1's size and B moves the same size off venue 2, which restores the montage level
+            symbol = 600 + 8 * repeat + delta
+            case.update(cycle, 1, symbol, 10_000, 10, 10_010, 10)
+            case.update(cycle + 1, 2, symbol, 10_000, 20, 10_010, 20)
+            case.update(cycle + 40, 1, symbol, 10_000, 15, 10_010, 10)
+            case.update(cycle + 40 + delta, 2, symbol, 10_000, 15, 10_010, 20)
+
+            # B leaves the result that A made, so its beat must be suppressed
+            symbol = 700 + 8 * repeat + delta
+            case.update(cycle + 80, 1, symbol, 10_000, 10, 10_010, 10)
+            case.update(cycle + 81, 3, symbol, 9_999, 5, 10_011, 5)
+            case.update(cycle + 120, 1, symbol, 10_001, 10, 10_010, 10)
+            case.update(cycle + 120 + delta, 2, symbol, 9_990, 5, 10_020, 5)
+
+            # A clears the winner and B brings back its prices and sizes from another venue
+            symbol = 800 + 8 * repeat + delta
+            case.update(cycle + 160, 1, symbol, 10_000, 10, 10_010, 10)
+            case.update(cycle + 161, 3, symbol, 9_999, 5, 10_011, 5)
+            case.clear(cycle + 200, 1, symbol)
+            case.update(cycle + 200 + delta, 2, symbol, 10_000, 10, 10_010, 10)
+            cycle += 240
+
+
+@case(BOTH, "exact")
+def same_symbol_alignments(case):
+    rng = case.rng
+    cycle = 100
+    groups = []
+    for delta in range(9):
+        for venues in ((1, 2), (2, 1), (4, 12), (12, 4)):
+            groups.append([(venues[0], 0), (venues[1], delta)])
+    for first in range(9):
+        for second in range(9):
+            venues = rng.sample(range(gz.NUM_VENUES), 3)
+            groups.append([(venues[0], 0), (venues[1], first), (venues[2], first + second)])
+    for delta in range(9):
+        order = rng.sample(range(gz.NUM_VENUES), gz.NUM_VENUES)
+        groups.append([(venue, delta * k) for k, venue in enumerate(order)])
+    for number, group in enumerate(groups):
+        symbol = 900 + number % 4
+        for venue, offset in group:
+            # Keep prices within a few ticks so that sizes, times and ranks decide often
+            bid = 10_000 + rng.randrange(-2, 3)
+            if rng.random() < 0.15:
+                case.clear(cycle + offset, venue, symbol)
+            else:
+                case.update(cycle + offset, venue, symbol, bid, rng.choice((10, 20, 30)),
+                            bid + rng.randrange(1, 4), rng.choice((10, 20, 30)))
+        cycle += max(offset for _, offset in group) + 60
+
+
+# Reset under traffic
+
+@case(BOTH, "rules")
+def reset_mid_traffic(case):
+    case.configure(0, share={0: 10}, mask=0xBFFF, tie_rule=gz.TIE_TIME_RANK, pool_limit={3: 100})
+    case.write(40, gz.REG_HALT, 1 << 5)
+    case.ready_random(100, 40, 5)
+    for cycle in range(100, 2000):
+        for venue in range(gz.NUM_VENUES):
+            if case.rng.random() < 0.1:
+                case.random_quote(cycle, venue, case.rng.randrange(64))
+    # Cut off a held egress port with the pool in use
+    case.ready(1700, 0)
+    case.reset(2000, 5)
+
+    # Access every port in the first cycle, then traffic the model can order
+    case.ready(0, 1)
+    case.sequence = [1 + v for v in range(gz.NUM_VENUES)]
+    for venue in range(gz.NUM_VENUES):
+        case.update(0, venue, 10 + venue, 10_000 + venue, 10, 10_020, 10)
+    case.read(0, gz.REG_EPOCH, 0, 0xFFFFFFFF)
+    case.read(1, gz.REG_HALT, 0, 0xFFFFFFFF)
+    case.read(2, gz.ACTIVE_BASE + gz.CFG_MASK, 0xFFFF, 0xFFFFFFFF)
+    case.read(3, gz.ACTIVE_BASE + gz.CFG_TIE, 0, 0xFFFFFFFF)
+    case.read(4, gz.SHADOW_BASE + gz.CFG_SHARE, 14, 0xFFFFFFFF)
+    case.read(5, gz.ACTIVE_BASE + gz.CFG_POOL + 12, 32, 0xFFFFFFFF)
+    for venue in range(gz.NUM_VENUES):
+        for cycle in bucket_arrivals(case.rng, 50 + venue, 3000, 0.045):
+            symbol = case.rng.randrange(32)
+            if case.rng.random() < 0.1:
+                case.clear(cycle, venue, symbol)
+            else:
+                case.random_quote(cycle, venue, symbol, spread=6)
+    check_conforming(case)
+    case.read_counters(3300)
+    case.checks.append("CONFORMING ffff")
+    case.checks.append("EXACT")
+    case.checks.append("NODROP ffff")
+    case.checks.append("FINAL")
+
+
+# Epochs across commits
+
+@case(BOTH, "rules")
+def epoch_mask_tie_commits(case):
+    for venue in range(2, 10):
+        for symbol in range(48):
+            case.update(20 + 48 * (venue - 2) + symbol, venue, symbol, 10_000, 10 * (venue % 3 + 1),
+                        10_004, 10 * (venue % 2 + 1))
+    for venue in range(1, 13):
+        for cycle in bucket_arrivals(case.rng, 600, 9_000, 0.04):
+            # Equal prices and sizes from several venues make the tie rule decide
+            bid = 10_000 + case.rng.randrange(-1, 2)
+            case.update(cycle, venue, case.rng.randrange(48), bid, case.rng.choice((10, 20)),
+                        bid + case.rng.randrange(2, 5), case.rng.choice((10, 20)))
+    case.ready_random(1_500, 60, 3)
+    case.ready(6_000, 1)
+    first = 2_000
+    second = case.configure(first, mask=0xFFFF & ~(1 << 3 | 1 << 7), tie_rule=gz.TIE_TIME_RANK) + 20
+    third = case.configure(second, mask=0xFFFF & ~(1 << 5), tie_rule=gz.TIE_SIZE_TIME_RANK) + 2_500
+    case.configure(third, mask=0xFFFF & ~(1 << 2 | 1 << 3), tie_rule=gz.TIE_TIME_RANK)
+    for start in (first - 10, third - 10):
+        for cycle in range(start, start + 700, 3):
+            case.read(cycle, gz.REG_STATUS)
+    case.read_status_every(first + 700, 9_000, 200)
+    case.read_counters(9_300)
+    case.checks.append("FINAL")
+
+
 # Output
 
 def standard_regs(model):
@@ -787,8 +984,18 @@ def build_case(name, build, seed, num_symbols):
 
 def stim_text(case):
     lines = ["# %s %s" % (case.name, case.build), "TIME %d %d" % (case.timeline.t0, case.timeline.step)]
-    order = {"JUMP": 0, "WRITE": 1, "READ": 2, "READY": 3, "READYRAND": 3, "BEAT": 4, "RESET": 5}
-    for event in sorted(case.events, key=lambda e: (e.cycle, order[e.kind])):
+    for events, reset in case.segments:
+        lines += event_lines(events)
+        lines.append("RESET %d %d" % (reset.cycle, reset.args[0]))
+    lines += event_lines(case.events)
+    lines.append("END %d" % case.end_cycle)
+    return "\n".join(lines) + "\n"
+
+
+def event_lines(events):
+    lines = []
+    order = {"JUMP": 0, "WRITE": 1, "READ": 2, "READY": 3, "READYRAND": 3, "BEAT": 4}
+    for event in sorted(events, key=lambda e: (e.cycle, order[e.kind])):
         if event.kind == "BEAT":
             lines.append("BEAT %d %d %064x" % (event.cycle, event.args[0], event.args[1]))
         elif event.kind == "WRITE":
@@ -805,8 +1012,7 @@ def stim_text(case):
             lines.append("READYRAND %d %d %d" % (event.cycle, event.args[0], event.args[1]))
         else:
             lines.append("%s %d %s" % (event.kind, event.cycle, " ".join(map(str, event.args))))
-    lines.append("END %d" % case.end_cycle)
-    return "\n".join(lines) + "\n"
+    return lines
 
 
 def expect_text(case, mode, out):
@@ -814,6 +1020,8 @@ def expect_text(case, mode, out):
     if case.num_symbols != gz.NUM_SYMBOLS:
         lines.append("CHECK SYMBOLS %d" % case.num_symbols)
     if mode == "exact":
+        if case.segments:
+            raise ValueError("%s: a case with a reset needs rules mode" % case.name)
         check_conforming(case, *exact_shares(case))
         model = gz.Block(case.build, case.num_symbols)
         for value in model.run(case.events, case.timeline):

@@ -315,9 +315,8 @@ def decode_beat(build, value):
     for base in (192, 572):
         levels = []
         for level in range(LEVELS):
-            low = base + 76 * level
-            levels.append((field(value, low, 32), field(value, low + 32, 28),
-                           field(value, low + 60, 16)))
+            bits = value >> (base + 76 * level)
+            levels.append((bits & 0xFFFFFFFF, bits >> 32 & 0xFFFFFFF, bits >> 60 & 0xFFFF))
         sides.append(tuple(levels))
     reserved = field(value, 108, 20) | field(value, 952, 72) | (flags & 0x80)
     return Beat(sequence, epoch, symbol, cause, flags, stamp, tuple(sides), reserved)
@@ -431,6 +430,28 @@ def parse_stim(text):
             raise ValueError("stim line %d: unknown event %r" % (number, kind))
         events.append(Event(kind, cycle, args))
     return events, timeline
+
+
+def split_segments(events, timeline):
+    """Cut a stimulus at its resets into (events, timeline) per segment.
+
+    time_ns holds its value of the cycle before a reset through reset and
+    initialization, and the next segment steps on from there.
+    """
+    segments = []
+    current = []
+    line = TimeLine(timeline.t0, timeline.step)
+    for event in events:
+        if event.kind == "RESET":
+            segments.append((current, line))
+            line = TimeLine(line.at(event.cycle - 1), timeline.step)
+            current = []
+            continue
+        if event.kind == "JUMP":
+            line.jumps.append((event.cycle, event.args[0]))
+        current.append(event)
+    segments.append((current, line))
+    return segments
 
 
 # Exact-order model

@@ -314,6 +314,108 @@ class CheckerOnModelTraces(unittest.TestCase):
             result = self.check(directory)
             self.assertEqual(result.returncode, 1, result.stdout)
 
+    def test_reset_segments(self):
+        sys.path.insert(0, HERE)
+        import gen
+        with tempfile.TemporaryDirectory() as directory:
+            case = gen.Case("reset_segments", "nbbo", 1, gz.NUM_SYMBOLS)
+            for venue in range(4):
+                for k in range(5):
+                    case.update(20 + 30 * k + venue, venue, 10 + k, 10_000 + venue, 10, 10_010 + k, 10)
+            case.reset(400, 3)
+            case.sequence = [1] * gz.NUM_VENUES
+            for venue in range(4):
+                for k in range(5):
+                    case.update(30 * k + venue, venue, 10 + k, 10_005 - venue, 10, 10_020, 10)
+            case.read_counters(300)
+            case.checks += ["CONFORMING ffff", "EXACT", "FINAL"]
+            case.end(400)
+            with open(os.path.join(directory, "stim.txt"), "w") as handle:
+                handle.write(gen.stim_text(case))
+            with open(os.path.join(directory, "expect.txt"), "w") as handle:
+                handle.write(gen.expect_text(case, "rules", directory))
+            with open(os.path.join(directory, "stim.txt")) as handle:
+                events, timeline = gz.parse_stim(handle.read())
+            segments = gz.split_segments(events, timeline)
+            self.assertEqual(len(segments), 2)
+            self.assertEqual(segments[1][1].at(0), timeline.at(399))
+            self.assertEqual(segments[1][1].at(10), timeline.at(399) + 20)
+
+            # Lose the last beats of the first segment, as a reset does
+            fabricate_segments(directory, segments, lost=3)
+            result = self.check(directory)
+            self.assertEqual(result.returncode, 0, result.stdout)
+            self.assertIn("exact: ", result.stdout)
+            fabricate_segments(directory, segments, lost=3, corrupt=(1, 4))
+            result = self.check(directory)
+            self.assertEqual(result.returncode, 1, result.stdout)
+            self.assertIn("exact: beat 4", result.stdout)
+
+    def test_every_entry_publishes(self):
+        sys.path.insert(0, HERE)
+        import gen
+        with tempfile.TemporaryDirectory() as directory:
+            case = gen.Case("every", "nbbo", 1, gz.NUM_SYMBOLS)
+            for k in range(40):
+                case.update(20 + 25 * k, k % 3, 100 + k % 7, 10_000 + k, 10, 10_100 + k, 10)
+            case.read_counters(1200)
+            case.checks.append("EVERY 0007")
+            case.end(1300)
+            with open(os.path.join(directory, "stim.txt"), "w") as handle:
+                handle.write(gen.stim_text(case))
+            with open(os.path.join(directory, "expect.txt"), "w") as handle:
+                handle.write(gen.expect_text(case, "rules", directory))
+            with open(os.path.join(directory, "stim.txt")) as handle:
+                segments = gz.split_segments(*gz.parse_stim(handle.read()))
+            fabricate_segments(directory, segments)
+            result = self.check(directory)
+            self.assertEqual(result.returncode, 0, result.stdout)
+            # A stored record that never publishes must fail although its symbol moves on
+            fabricate_segments(directory, segments, remove=10)
+            result = self.check(directory)
+            self.assertEqual(result.returncode, 1, result.stdout)
+            self.assertIn("entries without a beat but DROPPED is 0", result.stdout)
+
+
+def fabricate_segments(directory, segments, lost=0, corrupt=None, remove=None):
+    """Write observed.txt segment by segment, each in model order.
+
+    lost beats are cut from the end of every segment but the last, corrupt is
+    (segment, beat) and remove drops one beat of the last segment and renumbers.
+    """
+    with open(os.path.join(directory, "expect.txt")) as handle:
+        build = "montage" if "CHECK BUILD montage" in handle.read() else "nbbo"
+    out = io.StringIO()
+    for number, (events, timeline) in enumerate(segments):
+        block = gz.Block(build)
+        block.run(events, timeline)
+        out.write("INIT %d\n" % (10_000 * number))
+        for event in sorted((e for e in events if e.kind == "BEAT"), key=lambda e: (e.cycle, e.args[0])):
+            out.write("ACCEPT %d %d %d %064x\n" % (event.cycle, event.args[0], timeline.at(event.cycle),
+                                                   event.args[1]))
+        beats = list(zip(block.beats, block.beat_cycles))
+        if number < len(segments) - 1 and lost:
+            beats = beats[:-lost]
+        if remove is not None and number == len(segments) - 1:
+            del beats[remove]
+            mask = (1 << 64) - 1
+            beats = [(value & ~mask | k, cycle) for k, (value, cycle) in enumerate(beats)]
+        egress = -1
+        for k, (value, cycle) in enumerate(beats):
+            egress = max(cycle + 20, egress + 1)
+            if corrupt == (number, k):
+                value ^= 1 << 128
+            out.write("EGRESS %d %s\n" % (egress, gz.beat_hex(build, value)))
+        done = 0
+        for event in events:
+            if event.kind == "WRITE":
+                done = max(done + 1, event.cycle + 3)
+                out.write("WDONE %d %03x %08x 0\n" % (done, event.args[0], event.args[1]))
+        for cycle, address, data, response in block.reads:
+            out.write("RDONE %d %03x %08x %d\n" % (cycle + 3, address, data, response))
+    with open(os.path.join(directory, "observed.txt"), "w") as handle:
+        handle.write(out.getvalue())
+
 
 if __name__ == "__main__":
     unittest.main()
