@@ -178,7 +178,9 @@ slots carry live ops.
 Each venue v keeps a credit balance in 1/256 units. It starts at
 ``256 * CREDIT_MAX[v]`` after reset. Every slot, live or sweep, adds SHARE[v],
 and the balance is capped at ``256 * CREDIT_MAX[v]``. A commit caps the balance
-at the new CREDIT_MAX. Held cycles and initialization cycles earn nothing. The
+at the new CREDIT_MAX. A token's kind is decided on the balance at the start of
+the cycle, and its payment and that slot's SHARE are applied together before
+the cap. Held cycles and initialization cycles earn nothing. The
 shares must add up to no more than 224, so that credits never exceed the seven
 live slots in eight while a sweep runs. A commit that breaks this is refused
 (see COMMIT).
@@ -221,9 +223,12 @@ cycle:
   before one with a later stamp. Equal stamps go to the lower venue number.
 * Isolation. Between the release of a conforming venue's token and its grant,
   the live slots granted to anything other than older conforming tokens number
-  at most ``(L + 2) + (2L + 1) * N``, where L = 4 is the number of tree levels
+  at most ``(L + 2) + (2L + 2) * N``, where L = 4 is the number of tree levels
   and N the number of venues that are not conforming. With one flooding venue
-  this is 15 slots.
+  this is 16 slots. The bound allows for the tokens a non-conforming venue can
+  hold in its leaf and in the node FIFOs on its path. It is measured by the
+  testbenches and asserted in simulation, but the bounded proof is not deep
+  enough to reach it (see the known issues of the README).
 * Work conservation. No live slot is left idle while a venue holds a
   releasable entry whose token has reached the grant stage.
 

@@ -1,0 +1,929 @@
+// Sequencer unit testbench
+
+module tb_gz_sequencer;
+  import gz_pkg::*;
+
+  // Venue numbers are passed as int and only index 16-entry arrays
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  localparam int VENUES = gz_pkg::NUM_VENUES;
+  localparam int DEPTH = gz_pkg::RESERVED_DEPTH;
+  localparam int CREDITS = gz_pkg::EGRESS_DEPTH + 1;
+  localparam int LEVELS = $clog2(VENUES);
+  localparam longint ISOLATION_BASE = 64'(LEVELS + 2);
+  localparam longint ISOLATION_STEP = 64'(2 * LEVELS + 1);
+  localparam int POOL_LIMIT = 32;
+  localparam int REFILL_DELAY = 2;
+  localparam int RETURN_DELAY = 12;
+  localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
+
+  // Traffic kinds
+  typedef enum int {
+    TRAFFIC_OFF,
+    TRAFFIC_RANDOM,
+    TRAFFIC_FLOOD,
+    TRAFFIC_SCRIPT
+  } traffic_e;
+
+  typedef struct {
+    entry_t entry;
+    longint accepted;
+    longint ready;
+    bit in_pool;
+  } stored_t;
+
+  typedef struct {
+    longint due;
+    op_kind_e kind;
+    symbol_t symbol;
+    venue_t venue;
+    entry_t entry;
+    longint accepted;
+  } expected_t;
+
+  logic clk;
+  logic rst_n;
+  logic [TIME_W-1:0] time_ns;
+  longint cycle;
+
+  gz_config_if config_bus ();
+  gz_queue_if queue_bus ();
+  gz_walk_if walk_bus ();
+  gz_credit_if credit_bus ();
+  gz_op_if op_bus ();
+
+  gz_sequencer dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .time_ns(time_ns),
+      .config_bus(config_bus.user),
+      .queue(queue_bus.sequencer),
+      .walk(walk_bus.issue),
+      .credit(credit_bus.sequencer),
+      .op_out(op_bus.source)
+  );
+
+  // Internal balances and spare counts, compared with the reference
+  int peek_balance[VENUES];
+  int peek_spare[VENUES];
+
+  for (genvar g = 0; g < VENUES; g++) begin : g_peek
+    assign peek_balance[g] = int'(dut.g_venue[g].u_credit.balance);
+    assign peek_spare[g] = int'(dut.g_venue[g].u_leaf.spare_held);
+  end
+
+  // Ingress model state
+  stored_t stored[VENUES][$];
+  int released[VENUES];
+  int next_id[VENUES];
+  int issued_id[VENUES];
+  int dropped[VENUES];
+  bit head_pending;
+  stored_t head_next;
+  venue_t head_venue_next;
+  bit auto_refill;
+  bit conforming_spare_free;
+
+  // Traffic
+  traffic_e traffic[VENUES];
+  int rate[VENUES];
+  int bucket[VENUES];
+  int script_period[VENUES];
+  int script_phase[VENUES];
+  bit traffic_on;
+
+  // Walker and egress model
+  bit init_active;
+  int init_left;
+  symbol_t init_symbol;
+  bit sweep_active;
+  int sweep_left;
+  symbol_t sweep_symbol;
+  longint return_due[$];
+  logic [1:0] returned_next;
+  bit egress_hold;
+  int hold_percent;
+
+  // Reference state
+  int ref_balance[VENUES];
+  int ref_outstanding;
+  int ref_phase;
+  bit ref_conforming[VENUES];
+  expected_t expected[$];
+  longint release_cycle[VENUES][$];
+  longint other_grants;
+  longint snapshot[VENUES][$];
+  longint last_stamp;
+  int last_venue;
+  bit order_started;
+
+  // Measurements
+  longint worst_latency[VENUES];
+  longint worst_isolation;
+  longint slots_seen;
+  longint live_grants[VENUES];
+  longint sweep_ops;
+  longint live_slots_idle;
+  longint live_slots_waiting;
+  int min_balance[VENUES];
+
+  int errors;
+  int test_errors;
+  int passed;
+  int failed;
+
+  // Clock and time
+  initial begin
+    cycle = 0;
+    time_ns = 64'd1000;
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    time_ns <= time_ns + 1;
+  end
+
+  // Deterministic random sources, reseeded by each test. Arrival decisions
+  // draw from their own source, so a flood does not change the other venues'
+  // arrivals.
+  int unsigned rng_state;
+  int unsigned traffic_state;
+
+  function automatic int unsigned step(ref int unsigned state);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function automatic int unsigned rand32();
+    return step(rng_state);
+  endfunction
+
+  function automatic int unsigned traffic_below(int unsigned limit);
+    return step(traffic_state) % limit;
+  endfunction
+
+  function automatic int unsigned rand_below(int unsigned limit);
+    return rand32() % limit;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    test_errors++;
+    if (test_errors <= 10) begin
+      $display("  ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic int cap_of(int v);
+    int credit_max;
+    credit_max = int'(config_bus.active.credit_max[v]);
+    if (credit_max > DEPTH) begin
+      credit_max = DEPTH;
+    end
+    return credit_max * SHARE_UNIT;
+  endfunction
+
+  function automatic int pool_count(int v);
+    int count;
+    count = 0;
+    for (int i = 0; i < stored[v].size(); i++) begin
+      if (stored[v][i].in_pool && stored[v][i].ready > cycle) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Store one entry as the ingress would
+  function automatic void accept(int v, longint stamp, longint ready, bit in_pool);
+    stored_t item;
+    item.entry = '0;
+    item.entry.stamp = stamp_t'(stamp);
+    item.entry.symbol = symbol_t'(rand32());
+    item.entry.clear = (rand_below(8) == 0);
+    item.entry.gap = (rand_below(16) == 0);
+    item.entry.bid_price = price_t'(next_id[v]);
+    item.entry.ask_price = price_t'(next_id[v] + 1000000);
+    item.entry.bid_size = size_t'(rand32());
+    item.entry.ask_size = size_t'(rand32());
+    item.accepted = cycle;
+    item.ready = ready;
+    item.in_pool = in_pool;
+    next_id[v]++;
+    stored[v].push_back(item);
+  endfunction
+
+  function automatic void arrive(int v);
+    if (pool_count(v) == 0 && stored[v].size() < DEPTH) begin
+      accept(v, longint'(time_ns), cycle + longint'(RELEASE_DELAY), 1'b0);
+    end else if (pool_count(v) < POOL_LIMIT) begin
+      accept(v, longint'(time_ns), NEVER, 1'b1);
+    end else begin
+      dropped[v]++;
+    end
+  endfunction
+
+  function automatic bit is_unreleased(int v, longint at_cycle);
+    return released[v] < stored[v].size() && released[v] < DEPTH &&
+        stored[v][released[v]].ready <= at_cycle;
+  endfunction
+
+  // Drive inputs for the next cycle
+  always @(posedge clk) begin
+    for (int v = 0; v < VENUES; v++) begin
+      queue_bus.unreleased[v] <= is_unreleased(v, cycle + 1);
+      queue_bus.release_stamp[v] <= is_unreleased(v, cycle + 1) ?
+          stored[v][released[v]].entry.stamp : stamp_t'(rand32());
+      queue_bus.backlogged[v] <= (pool_count(v) != 0);
+    end
+    queue_bus.head_valid <= head_pending;
+    queue_bus.head_venue <= head_venue_next;
+    queue_bus.head <= head_next.entry;
+    walk_bus.init_active <= init_active;
+    walk_bus.init_symbol <= init_symbol;
+    walk_bus.sweep_active <= sweep_active;
+    walk_bus.sweep_symbol <= sweep_symbol;
+    credit_bus.returned <= returned_next;
+  end
+
+  // Sample the cycle, check it and advance the models
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check_cycle();
+    end else begin
+      head_pending <= 1'b0;
+    end
+  end
+
+  task automatic check_cycle();
+    logic [VENUES-1:0] take;
+    bit pop;
+    venue_t pop_venue;
+    bit issue;
+    bit slot;
+    bit sweep_expected;
+    int returned_now;
+    int nonconforming;
+    longint oldest_release;
+
+    head_pending <= 1'b0;
+    take = queue_bus.release_take;
+    pop = queue_bus.pop_valid;
+    pop_venue = queue_bus.pop_venue;
+    issue = credit_bus.issue;
+    returned_now = int'(credit_bus.returned);
+
+    // Check the op leaving this cycle
+    if (expected.size() != 0 && expected[0].due == cycle) begin
+      check_op(expected.pop_front());
+    end else if (op_bus.valid) begin
+      fail($sformatf("unexpected op kind %0d", op_bus.op.kind));
+    end
+
+    // Check slot use and egress credit
+    slot = !init_active && ref_outstanding < CREDITS;
+    sweep_expected = slot && sweep_active && ref_phase == SWEEP_PERIOD - 1;
+    if (int'(credit_bus.outstanding) != ref_outstanding) begin
+      fail($sformatf("outstanding %0d, expected %0d", credit_bus.outstanding, ref_outstanding));
+    end
+    if (walk_bus.sweep_take != sweep_expected) begin
+      fail("sweep op not in its eighth slot");
+    end
+    if (pop && (!slot || sweep_expected)) begin
+      fail("grant outside a live slot");
+    end
+    if (issue != (sweep_expected || pop)) begin
+      fail("issue pulse does not match the slot");
+    end
+    if (walk_bus.init_take != init_active) begin
+      fail("init take does not follow init");
+    end
+    if (init_active && (issue || pop)) begin
+      fail("issue during init");
+    end
+    if (slot) begin
+      ref_phase = (ref_phase + 1) % SWEEP_PERIOD;
+      slots_seen++;
+    end
+    ref_outstanding += int'(issue) - returned_now;
+
+    // Expect the ops decided this cycle
+    if (init_active) begin
+      expected.push_back('{cycle + 2, OP_INIT, init_symbol, '0, '0, 0});
+      init_symbol++;
+      init_left--;
+      if (init_left == 0) begin
+        init_active = 1'b0;
+      end
+    end
+    if (sweep_expected) begin
+      expected.push_back('{cycle + 2, OP_SWEEP, sweep_symbol, '0, '0, 0});
+      sweep_symbol++;
+      sweep_ops++;
+      sweep_left--;
+      if (sweep_left == 0) begin
+        sweep_active = 1'b0;
+      end
+    end
+
+    // Check the balances against the reference
+    for (int v = 0; v < VENUES; v++) begin
+      if (peek_balance[v] != ref_balance[v]) begin
+        fail($sformatf("venue %0d balance %0d, expected %0d", v, peek_balance[v], ref_balance[v]));
+      end
+      if (conforming_spare_free && v != 0 && peek_spare[v] != 0) begin
+        fail($sformatf("venue %0d holds a spare token", v));
+      end
+      if (ref_balance[v] < min_balance[v]) begin
+        min_balance[v] = ref_balance[v];
+      end
+    end
+
+    // Releases
+    for (int v = 0; v < VENUES; v++) begin
+      bit paid;
+      paid = 1'b0;
+      if (take[v]) begin
+        if (!is_unreleased(v, cycle)) begin
+          fail($sformatf("venue %0d released without an entry", v));
+        end
+        paid = (ref_balance[v] >= SHARE_UNIT);
+        if (!paid) begin
+          ref_conforming[v] = 1'b0;
+        end
+        released[v]++;
+        release_cycle[v].push_back(cycle);
+        snapshot[v].push_back(other_grants);
+      end
+      if (pool_count(v) != 0) begin
+        ref_conforming[v] = 1'b0;
+      end
+      ref_balance[v] = ref_balance[v] - (paid ? SHARE_UNIT : 0) +
+          (slot ? int'(config_bus.active.share[v]) : 0);
+      if (ref_balance[v] > cap_of(v)) begin
+        ref_balance[v] = cap_of(v);
+      end
+    end
+
+    // Grants
+    nonconforming = 0;
+    for (int v = 0; v < VENUES; v++) begin
+      nonconforming += int'(!ref_conforming[v]);
+    end
+    oldest_release = NEVER;
+    for (int v = 0; v < VENUES; v++) begin
+      if (release_cycle[v].size() != 0 && release_cycle[v][0] < oldest_release) begin
+        oldest_release = release_cycle[v][0];
+      end
+    end
+    if (pop) begin
+      if (released[pop_venue] == 0) begin
+        fail($sformatf("venue %0d popped without a released token", pop_venue));
+      end else begin
+        stored_t item;
+        longint waited;
+        item = stored[pop_venue].pop_front();
+        released[pop_venue]--;
+        void'(release_cycle[pop_venue].pop_front());
+        waited = other_grants - snapshot[pop_venue].pop_front();
+        if (ref_conforming[pop_venue]) begin
+          if (waited > worst_isolation) begin
+            worst_isolation = waited;
+          end
+          if (waited > ISOLATION_BASE + ISOLATION_STEP * longint'(nonconforming)) begin
+            fail($sformatf("venue %0d waited for %0d other grants", pop_venue, waited));
+          end
+        end else begin
+          other_grants++;
+        end
+        live_grants[pop_venue]++;
+        head_pending <= 1'b1;
+        head_next <= item;
+        head_venue_next <= pop_venue;
+        expected.push_back('{cycle + 2, item.entry.clear ? OP_CLEAR : OP_UPDATE, item.entry.symbol,
+                             pop_venue, item.entry, item.accepted});
+      end
+    end else if (slot && !sweep_expected) begin
+      live_slots_idle++;
+      if (oldest_release != NEVER) begin
+        live_slots_waiting++;
+      end
+      if (dut.credit_root_valid || dut.spare_root_valid) begin
+        fail("live slot idle while a tree root holds a token");
+      end
+    end
+
+    // Land pool entries as reserved space opens
+    for (int v = 0; v < VENUES; v++) begin
+      if (auto_refill) begin
+        for (int i = 0; i < DEPTH && i < stored[v].size(); i++) begin
+          if (stored[v][i].in_pool && stored[v][i].ready == NEVER) begin
+            stored[v][i].ready = cycle + longint'(REFILL_DELAY);
+            break;
+          end
+        end
+      end
+    end
+
+    // New arrivals
+    for (int v = 0; v < VENUES; v++) begin
+      if (slot) begin
+        bucket[v] += int'(config_bus.active.share[v]);
+        if (bucket[v] > cap_of(v)) begin
+          bucket[v] = cap_of(v);
+        end
+      end
+      if (traffic_on && !init_active) begin
+        case (traffic[v])
+          TRAFFIC_FLOOD: arrive(v);
+          TRAFFIC_RANDOM: begin
+            if (traffic_below(65536) < rate[v] && bucket[v] >= SHARE_UNIT) begin
+              bucket[v] -= SHARE_UNIT;
+              arrive(v);
+            end
+          end
+          TRAFFIC_SCRIPT: begin
+            script_phase[v] += 256;
+            if (script_phase[v] >= script_period[v]) begin
+              script_phase[v] -= script_period[v];
+              arrive(v);
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+
+    // Return egress credit
+    if (issue) begin
+      return_due.push_back(cycle + longint'(RETURN_DELAY) + longint'(rand_below(4)));
+    end
+    if (hold_percent != 0) begin
+      egress_hold = (rand_below(100) < hold_percent);
+    end
+    returned_next = 2'd0;
+    if (!egress_hold) begin
+      while (returned_next < 2'd2 && return_due.size() != 0 && return_due[0] <= cycle + 1) begin
+        void'(return_due.pop_front());
+        returned_next++;
+      end
+    end
+  endtask
+
+  task automatic check_op(expected_t item);
+    op_t op;
+    op = op_bus.op;
+    if (!op_bus.valid) begin
+      fail($sformatf("missing op of kind %0d", item.kind));
+      return;
+    end
+    if (op.kind != item.kind || op.symbol != item.symbol) begin
+      fail($sformatf("op kind %0d symbol %0d, expected kind %0d symbol %0d", op.kind, op.symbol,
+                     item.kind, item.symbol));
+    end
+    if (op.settings.epoch != config_bus.epoch || op.settings.mask != walk_bus.effective_mask ||
+        op.settings.tie_rule != config_bus.active.tie_rule || op.settings.rank != config_bus.active.rank) begin
+      fail("op settings differ from the active ones");
+    end
+    if (item.kind == OP_INIT || item.kind == OP_SWEEP) begin
+      if (op.venue != '0 || op.stamp != '0 || op.gap || op.quote != '0) begin
+        fail("walker op carries live fields");
+      end
+      return;
+    end
+
+    // Check the live op against the popped entry
+    if (op.venue != item.venue || op.stamp != item.entry.stamp || op.gap != item.entry.gap) begin
+      fail("live op fields differ from the entry");
+    end
+    if (item.kind == OP_CLEAR && op.quote != '0) begin
+      fail("clear op carries a quote");
+    end
+    if (item.kind == OP_UPDATE && (op.quote.quote_time != item.entry.stamp ||
+        op.quote.bid_price != item.entry.bid_price || op.quote.ask_price != item.entry.ask_price ||
+        op.quote.bid_size != item.entry.bid_size || op.quote.ask_size != item.entry.ask_size)) begin
+      fail("update op quote differs from the entry");
+    end
+
+    // Check per-venue arrival order
+    if (int'(item.entry.bid_price) != issued_id[item.venue]) begin
+      fail($sformatf("venue %0d issued entry %0d, expected %0d", item.venue, item.entry.bid_price,
+                     issued_id[item.venue]));
+    end
+    issued_id[item.venue] = int'(item.entry.bid_price) + 1;
+
+    // Check stamp order among conforming venues
+    if (ref_conforming[item.venue]) begin
+      longint stamp;
+      stamp = longint'(item.entry.stamp);
+      if (order_started && (stamp < last_stamp || (stamp == last_stamp && int'(item.venue) <= last_venue))) begin
+        fail($sformatf("venue %0d stamp %0d issued after venue %0d stamp %0d", item.venue, stamp,
+                       last_venue, last_stamp));
+      end
+      order_started = 1'b1;
+      last_stamp = stamp;
+      last_venue = int'(item.venue);
+    end
+    if (cycle - item.accepted > worst_latency[item.venue]) begin
+      worst_latency[item.venue] = cycle - item.accepted;
+    end
+  endtask
+
+  // Reset and clear every model
+  task automatic reset_all(int init_cycles, int reset_cycles);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    rng_state = 32'h1234_5678 + 32'(init_cycles * 7919 + reset_cycles);
+    traffic_state = 32'h9E37_79B9 + 32'(init_cycles * 104729 + reset_cycles);
+    for (int v = 0; v < VENUES; v++) begin
+      stored[v].delete();
+      release_cycle[v].delete();
+      snapshot[v].delete();
+      released[v] = 0;
+      next_id[v] = 0;
+      issued_id[v] = 0;
+      dropped[v] = 0;
+      traffic[v] = TRAFFIC_OFF;
+      rate[v] = 0;
+      bucket[v] = 0;
+      script_period[v] = 0;
+      script_phase[v] = 0;
+      ref_balance[v] = SHARE_UNIT * RESET_CREDIT_MAX;
+      ref_conforming[v] = 1'b1;
+      worst_latency[v] = 0;
+      live_grants[v] = 0;
+      min_balance[v] = 1 << 30;
+    end
+    expected.delete();
+    return_due.delete();
+    auto_refill = 1'b1;
+    conforming_spare_free = 1'b0;
+    traffic_on = 1'b0;
+    init_active = 1'b1;
+    init_left = init_cycles;
+    init_symbol = '0;
+    sweep_active = 1'b0;
+    sweep_left = 0;
+    sweep_symbol = '0;
+    returned_next = 2'd0;
+    egress_hold = 1'b0;
+    hold_percent = 0;
+    ref_outstanding = 0;
+    ref_phase = 0;
+    other_grants = 0;
+    order_started = 1'b0;
+    worst_isolation = 0;
+    slots_seen = 0;
+    sweep_ops = 0;
+    live_slots_idle = 0;
+    live_slots_waiting = 0;
+    repeat (reset_cycles) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic set_config(int share_all, int credit_max_all);
+    for (int v = 0; v < gz_pkg::NUM_VENUES; v++) begin
+      config_bus.active.share[v] = SHARE_W'(share_all);
+      config_bus.active.credit_max[v] = CREDIT_MAX_W'(credit_max_all);
+      config_bus.active.rank[v] = rank_t'(v);
+      config_bus.active.pool_limit[v] = POOL_LIMIT_W'(POOL_LIMIT);
+    end
+    config_bus.active.tie_rule = TIE_SIZE_TIME_RANK;
+    config_bus.active.venue_mask = '1;
+    config_bus.active.stale_timeout = '0;
+  endtask
+
+  task automatic wait_init();
+    while (init_active) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic drain(int limit);
+    int waited;
+    traffic_on = 1'b0;
+    waited = 0;
+    while (waited < limit) begin
+      bit busy;
+      busy = (expected.size() != 0);
+      for (int v = 0; v < VENUES; v++) begin
+        busy |= (stored[v].size() != 0);
+      end
+      if (!busy) begin
+        break;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    for (int v = 0; v < VENUES; v++) begin
+      if (stored[v].size() != 0) begin
+        fail($sformatf("venue %0d still holds %0d entries after the drain", v, stored[v].size()));
+      end
+      if (issued_id[v] != next_id[v]) begin
+        fail($sformatf("venue %0d issued %0d of %0d entries", v, issued_id[v], next_id[v]));
+      end
+    end
+  endtask
+
+  task automatic finish_test(string name);
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, test_errors);
+    end
+    test_errors = 0;
+  endtask
+
+  task automatic run_cycles(int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Init ops come first, one a cycle
+  task automatic test_init();
+    $display("test init: 300 init ops, then idle");
+    set_config(14, 8);
+    reset_all(300, 2);
+    wait_init();
+    run_cycles(20);
+    if (init_symbol != symbol_t'(300)) begin
+      fail("init did not cover every symbol");
+    end
+    drain(100);
+    finish_test("init");
+  endtask
+
+  // Every venue within its share: exact stamp order
+  task automatic test_conforming(int cycles);
+    $display("test conforming: 16 venues within shares for %0d cycles", cycles);
+    set_config(14, 8);
+    reset_all(40, 3);
+    for (int v = 0; v < VENUES; v++) begin
+      traffic[v] = TRAFFIC_RANDOM;
+      rate[v] = 3500;
+    end
+    wait_init();
+    traffic_on = 1'b1;
+    run_cycles(cycles);
+    drain(2000);
+    for (int v = 0; v < VENUES; v++) begin
+      if (!ref_conforming[v]) begin
+        fail($sformatf("venue %0d left its share in a conforming test", v));
+      end
+    end
+    $display("  issued %0d entries, worst isolation count %0d", sum_issued(), worst_isolation);
+    finish_test("conforming");
+  endtask
+
+  function automatic int sum_issued();
+    int total;
+    total = 0;
+    for (int v = 0; v < VENUES; v++) begin
+      total += issued_id[v];
+    end
+    return total;
+  endfunction
+
+  // Sweep cadence under egress backpressure
+  task automatic test_sweep_backpressure(int cycles);
+    $display("test sweep_backpressure: sweep with egress held %0d%% of cycles", 30);
+    set_config(14, 8);
+    reset_all(40, 1);
+    for (int v = 0; v < VENUES; v++) begin
+      traffic[v] = TRAFFIC_RANDOM;
+      rate[v] = 4000;
+    end
+    traffic[3] = TRAFFIC_FLOOD;
+    wait_init();
+    sweep_active = 1'b1;
+    sweep_left = 1000;
+    hold_percent = 30;
+    traffic_on = 1'b1;
+    run_cycles(cycles);
+    hold_percent = 0;
+    egress_hold = 1'b0;
+    drain(4000);
+    $display("  slots %0d, sweep ops %0d, live grants to venue 3: %0d", slots_seen, sweep_ops,
+             live_grants[3]);
+    if (sweep_ops == 0) begin
+      fail("no sweep op issued");
+    end
+    finish_test("sweep_backpressure");
+  endtask
+
+  // Backlog token released between fresh entries of two conforming venues
+  task automatic test_flood_key();
+    longint base;
+    longint venue1_issue;
+    longint venue8_issue;
+    $display("test flood_key: venue 0 releases a backlog token between fresh entries of venues 1 and 8");
+    set_config(14, 8);
+    config_bus.active.share[0] = '0;
+    config_bus.active.credit_max[0] = 5'd1;
+    reset_all(40, 2);
+    wait_init();
+    auto_refill = 1'b0;
+    base = cycle;
+    while (cycle < base + 96) begin
+      @(negedge clk);
+    end
+
+    // Venue 0 holds an old entry landing in cycle 100, with more in the pool
+    while (cycle < base + 98) begin
+      @(negedge clk);
+    end
+    accept(0, longint'(time_ns) - 88, base + 100, 1'b1);
+    accept(0, longint'(time_ns) - 87, base + 200, 1'b1);
+    accept(1, longint'(time_ns), cycle + longint'(RELEASE_DELAY), 1'b0);
+    @(negedge clk);
+    accept(8, longint'(time_ns), cycle + longint'(RELEASE_DELAY), 1'b0);
+    venue1_issue = -1;
+    venue8_issue = -1;
+    while (cycle < base + 220) begin
+      @(negedge clk);
+      if (op_bus.valid && op_bus.op.venue == 4'd1 && venue1_issue < 0) begin
+        venue1_issue = cycle;
+      end
+      if (op_bus.valid && op_bus.op.venue == 4'd8 && venue8_issue < 0) begin
+        venue8_issue = cycle;
+      end
+    end
+    $display("  venue 1 (stamp 98) issued in cycle %0d, venue 8 (stamp 99) in cycle %0d",
+             venue1_issue - base, venue8_issue - base);
+    if (venue1_issue < 0 || venue8_issue < 0 || venue1_issue > venue8_issue) begin
+      fail("the quote stamped 99 was issued before the one stamped 98");
+    end
+    drain(200);
+    finish_test("flood_key");
+  endtask
+
+  // Conforming venues keep their credit through a sweep
+  task automatic test_sweep_credit(int cycles);
+    $display("test sweep_credit: 15 venues at 2.67%% of cycles, SHARE 7, venue 0 floods, sweep runs");
+    set_config(7, 8);
+    config_bus.active.share[0] = SHARE_W'(224 - 7 * (VENUES - 1));
+    reset_all(40, 2);
+    traffic[0] = TRAFFIC_FLOOD;
+    for (int v = 1; v < VENUES; v++) begin
+      traffic[v] = TRAFFIC_SCRIPT;
+      script_period[v] = 9600;
+      script_phase[v] = (v * 640) % 9600;
+    end
+    wait_init();
+    conforming_spare_free = 1'b1;
+    sweep_active = 1'b1;
+    sweep_left = 1 << 30;
+    traffic_on = 1'b1;
+    run_cycles(cycles);
+    sweep_active = 1'b0;
+    drain(4000);
+    for (int v = 1; v < VENUES; v++) begin
+      if (!ref_conforming[v]) begin
+        fail($sformatf("venue %0d ran out of credit during the sweep", v));
+      end
+    end
+    $display("  lowest conforming balance %0d, sweep ops %0d, venue 0 grants %0d", lowest_balance(1),
+             sweep_ops, live_grants[0]);
+    finish_test("sweep_credit");
+  endtask
+
+  function automatic int lowest_balance(int first);
+    int lowest;
+    lowest = 1 << 30;
+    for (int v = first; v < VENUES; v++) begin
+      if (min_balance[v] < lowest) begin
+        lowest = min_balance[v];
+      end
+    end
+    return lowest;
+  endfunction
+
+  // Isolation figure: the same conforming load with and without a flood
+  longint unloaded_worst[VENUES];
+
+  task automatic run_isolation(bit flood, int cycles, int seed);
+    set_config(7, 8);
+    config_bus.active.share[0] = SHARE_W'(224 - 7 * (VENUES - 1));
+    reset_all(40, 2);
+    rng_state = 32'(seed) * 32'd2654435761 + 32'd1;
+    traffic_state = 32'(seed) * 32'd40503 + 32'd7;
+    traffic[0] = flood ? TRAFFIC_FLOOD : TRAFFIC_OFF;
+    for (int v = 1; v < VENUES; v++) begin
+      traffic[v] = TRAFFIC_RANDOM;
+      rate[v] = 65536 * 40 / 100 / (VENUES - 1);
+    end
+    wait_init();
+    traffic_on = 1'b1;
+    run_cycles(cycles);
+    traffic_on = 1'b0;
+    drain(8000);
+  endtask
+
+  task automatic test_isolation(int cycles);
+    longint extra;
+    int extra_venue;
+    longint total_live;
+    $display("test isolation: 15 venues at 40%% within shares, with and without venue 0 flooding");
+    run_isolation(1'b0, cycles, 11);
+    for (int v = 0; v < VENUES; v++) begin
+      unloaded_worst[v] = worst_latency[v];
+    end
+    run_isolation(1'b1, cycles, 11);
+    extra = 0;
+    extra_venue = 0;
+    for (int v = 1; v < VENUES; v++) begin
+      if (!ref_conforming[v]) begin
+        fail($sformatf("venue %0d did not stay within its share", v));
+      end
+      if (worst_latency[v] - unloaded_worst[v] > extra) begin
+        extra = worst_latency[v] - unloaded_worst[v];
+        extra_venue = v;
+      end
+    end
+    total_live = 0;
+    for (int v = 0; v < VENUES; v++) begin
+      total_live += live_grants[v];
+    end
+    $display("  worst extra latency %0d cycles (venue %0d, target 48), worst isolation count %0d (bound %0d)",
+             extra, extra_venue, worst_isolation, (LEVELS + 2) + (2 * LEVELS + 1));
+    $display("  idle live slots %0d, of which %0d while a released token was still climbing",
+             live_slots_idle, live_slots_waiting);
+    $display("  venue 0 took %0d of %0d slots (%0d.%01d%%, target 59%%), dropped %0d", live_grants[0],
+             slots_seen, live_grants[0] * 100 / slots_seen, (live_grants[0] * 1000 / slots_seen) % 10,
+             dropped[0]);
+    if (extra > 48) begin
+      fail("conforming latency grew by more than 48 cycles");
+    end
+    if (live_grants[0] * 100 < slots_seen * 59) begin
+      fail("venue 0 got less than 59% of slots");
+    end
+    finish_test("isolation");
+  endtask
+
+  // Reset in mid-traffic, then traffic in the first cycles after it
+  task automatic test_reset_mid_traffic();
+    $display("test reset_mid_traffic: reset during a flood, then traffic right after init");
+    set_config(14, 8);
+    reset_all(40, 2);
+    for (int v = 0; v < VENUES; v++) begin
+      traffic[v] = TRAFFIC_RANDOM;
+      rate[v] = 5000;
+    end
+    traffic[5] = TRAFFIC_FLOOD;
+    wait_init();
+    traffic_on = 1'b1;
+    run_cycles(517);
+    reset_all(30, 1);
+    if (op_bus.valid || queue_bus.pop_valid || credit_bus.outstanding != '0 || credit_bus.issue) begin
+      fail("outputs active in the first cycle after reset");
+    end
+    for (int v = 0; v < VENUES; v++) begin
+      traffic[v] = TRAFFIC_RANDOM;
+      rate[v] = 5000;
+    end
+    while (init_active) begin
+      @(negedge clk);
+    end
+    traffic_on = 1'b1;
+    run_cycles(600);
+    drain(3000);
+    finish_test("reset_mid_traffic");
+  endtask
+
+  initial begin
+    errors = 0;
+    test_errors = 0;
+    passed = 0;
+    failed = 0;
+    rst_n = 1'b0;
+    config_bus.epoch = 16'h0005;
+    config_bus.commit = 1'b0;
+    config_bus.halt = '0;
+    config_bus.resync = '0;
+    walk_bus.effective_mask = 16'hBEEF;
+    set_config(14, 8);
+
+    test_init();
+    test_conforming(4000);
+    test_sweep_backpressure(3000);
+    test_flood_key();
+    test_sweep_credit(20000);
+    test_isolation(20000);
+    test_reset_mid_traffic();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $error("sequencer unit tests failed");
+    end
+    $finish;
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

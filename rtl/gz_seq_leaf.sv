@@ -1,0 +1,83 @@
+// Sequencer venue leaf
+
+module gz_seq_leaf
+  import gz_pkg::*;
+#(
+    parameter int VENUE = 0,
+    parameter int TREE_LEVELS = 4,
+    localparam int HELD_W = $clog2(2 * TREE_LEVELS + 3)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 unreleased,
+    input stamp_t               release_stamp,
+    input logic                 backlogged,
+    input stamp_t               release_time,
+    input logic                 has_credit,
+    output logic                release_take,
+    output logic                pay,
+
+    output logic   credit_valid,
+    output token_t credit_token,
+    output logic   credit_wanted,
+    input  logic   credit_pop,
+
+    output logic   spare_valid,
+    output token_t spare_token,
+    output logic   spare_wanted,
+    input  logic   spare_pop,
+
+    input logic spare_granted
+);
+
+  logic [HELD_W-1:0] spare_held;
+  logic credit_room;
+  logic spare_room;
+  logic late;
+  token_t token;
+
+  // Key a backlogged venue by the later of its stamp and the delayed time
+  assign late = (backlogged || (spare_held != '0)) && (release_time > release_stamp);
+  assign token.key = late ? release_time : release_stamp;
+  assign token.venue = venue_t'(VENUE);
+
+  // Release one token a cycle into the tree its credit selects
+  assign release_take = unreleased && (has_credit ? credit_room : spare_room);
+  assign pay = release_take && has_credit;
+
+  assign credit_wanted = unreleased && has_credit;
+  assign spare_wanted = unreleased && !has_credit;
+
+  gz_seq_fifo u_credit_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(pay),
+      .push_token(token),
+      .room(credit_room),
+      .pop(credit_pop),
+      .head_valid(credit_valid),
+      .head_token(credit_token)
+  );
+
+  gz_seq_fifo u_spare_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(release_take && !has_credit),
+      .push_token(token),
+      .room(spare_room),
+      .pop(spare_pop),
+      .head_valid(spare_valid),
+      .head_token(spare_token)
+  );
+
+  // Count spare tokens until granted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spare_held <= '0;
+    end else begin
+      spare_held <= spare_held + HELD_W'(release_take && !has_credit) - HELD_W'(spare_granted);
+    end
+  end
+
+endmodule

@@ -1,0 +1,91 @@
+// Sequencer merge tree
+
+module gz_seq_tree
+  import gz_pkg::token_t;
+  import gz_pkg::stamp_t;
+#(
+    parameter int NUM_VENUES = gz_pkg::NUM_VENUES
+) (
+    input logic clk,
+    input logic rst_n,
+    input stamp_t fresh_time,
+
+    input  logic   [NUM_VENUES-1:0] leaf_valid,
+    input  token_t [NUM_VENUES-1:0] leaf_token,
+    input  logic   [NUM_VENUES-1:0] leaf_wanted,
+    output logic   [NUM_VENUES-1:0] leaf_pop,
+
+    input  logic   root_pop,
+    output logic   root_valid,
+    output token_t root_token
+);
+
+  // Heap numbering: node n has children 2n and 2n+1, leaf v sits at NUM_VENUES+v
+  localparam int LAST = 2 * NUM_VENUES - 1;
+
+  logic [LAST:1] valid;
+  token_t [LAST:1] tokens;
+  logic [LAST:1] pop;
+  logic [LAST:2] below;
+  logic [LAST:2] below_q;
+  stamp_t [LAST:2] clear_time;
+
+  // Attach leaves
+  for (genvar v = 0; v < NUM_VENUES; v++) begin : g_leaf
+    assign valid[NUM_VENUES+v] = leaf_valid[v];
+    assign tokens[NUM_VENUES+v] = leaf_token[v];
+    assign below[NUM_VENUES+v] = leaf_wanted[v];
+    assign leaf_pop[v] = pop[NUM_VENUES+v];
+  end
+
+  // Build nodes
+  for (genvar n = 1; n < NUM_VENUES; n++) begin : g_node
+    if (n > 1) begin : g_below
+      assign below[n] = valid[2*n] || below[2*n] || valid[2*n+1] || below[2*n+1];
+    end
+
+    gz_seq_node u_node (
+        .clk(clk),
+        .rst_n(rst_n),
+        .left_valid(valid[2*n]),
+        .left_token(tokens[2*n]),
+        .left_pending(below_q[2*n]),
+        .left_clear_time(clear_time[2*n]),
+        .left_pop(pop[2*n]),
+        .right_valid(valid[2*n+1]),
+        .right_token(tokens[2*n+1]),
+        .right_pending(below_q[2*n+1]),
+        .right_clear_time(clear_time[2*n+1]),
+        .right_pop(pop[2*n+1]),
+        .out_pop(pop[n]),
+        .out_valid(valid[n]),
+        .out_token(tokens[n])
+    );
+  end
+
+  // Register what is climbing below each child head
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      below_q <= '0;
+    end else begin
+      below_q <= below;
+    end
+  end
+
+  // Record, while a subtree is empty, the oldest key that can still enter it.
+  // Every token climbing there later carries this key or a later one.
+  for (genvar c = 2; c <= LAST; c++) begin : g_clear
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        clear_time[c] <= '0;
+      end else if (!valid[c] && !below[c]) begin
+        clear_time[c] <= fresh_time;
+      end
+    end
+  end
+
+  assign pop[1] = root_pop;
+  assign root_valid = valid[1];
+  assign root_token = tokens[1];
+
+endmodule
