@@ -541,6 +541,8 @@ RESYNC and a record of that venue               the request applies to the first
                                                 validation follows the write response
 Several venues accepted in the same cycle       equal stamps; conforming ones are issued lower venue first
 Sweep op and live op on one symbol              applied in issue order; the order between them is free
+Ops on one symbol in any cycles                 applied in issue order; each op's result includes every
+                                                earlier op on the symbol and the op itself
 =============================================== ==========================================================
 
 Error cases
