@@ -13,7 +13,6 @@ module gz_consolidate_nbbo (
   import gz_pkg::op_t;
   import gz_pkg::price_t;
   import gz_pkg::rank_t;
-  import gz_pkg::side_best_t;
   import gz_pkg::size_t;
   import gz_pkg::stamp_t;
   import gz_pkg::tie_rule_e;
@@ -163,7 +162,10 @@ module gz_consolidate_nbbo (
   end
 
   always_ff @(posedge clk) begin
-    stage_op <= {stage_op[TREE_LEVELS-1:1], row_in.op};
+    stage_op[1] <= row_in.op;
+    for (int level = 2; level <= TREE_LEVELS; level++) begin
+      stage_op[level] <= stage_op[level-1];
+    end
   end
 
   // Register the result, with an invalid side all zero

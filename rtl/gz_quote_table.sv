@@ -36,7 +36,7 @@ module gz_quote_table #(
       unique case (kind)
         OP_INIT: mask[venue] = 1'b1;
         OP_UPDATE, OP_CLEAR: mask[venue] = (written_venue == venue_t'(venue));
-        default: mask[venue] = 1'b0;
+        gz_pkg::OP_SWEEP: mask[venue] = 1'b0;
       endcase
     end
     return mask;
