@@ -197,7 +197,8 @@ spare token.
 A token's key is the stamp of its entry. A venue that has entries on its
 overflow path or holds spare tokens is backlogged, and its tokens are keyed by
 the later of the stamp and the value ``time_ns`` had three cycles before the
-release. That value is the stamp of a beat that becomes releasable in the same
+release. An entry that reached its reserved queue through the pool is keyed the
+same way, even when the venue's overflow path has emptied by its release. That value is the stamp of a beat that becomes releasable in the same
 cycle, so a backlogged venue can neither use the age of its backlog to pass a
 fresh token nor carry a key older than a token released after it.
 
@@ -211,7 +212,7 @@ was granted, so each venue's entries are always issued in arrival order.
 
 A venue is conforming over an interval when, throughout it, it has nothing on
 its overflow path, holds no spare token and every token it releases is a credit
-token. With egress never held, a venue that never has more than RESERVED_DEPTH
+token. The guarantees below speak of entries accepted within such an interval. With egress never held, a venue that never has more than RESERVED_DEPTH
 entries waiting and whose arrivals in every window of n cycles number at most
 ``CREDIT_MAX[v] + n * SHARE[v] / 256`` (counting, during a sweep, only slots)
 is conforming.
@@ -236,8 +237,9 @@ Entries of non-conforming venues are issued in an order that this document
 leaves free, apart from each venue's own arrival order. A checker of the egress
 stream must then accept any order that keeps every venue's own entries in
 arrival order, keeps conforming venues in stamp order among themselves, and
-issues every stored entry exactly once. When every venue is conforming, the
-issue order is exactly stamp order with ties to the lower venue.
+issues every stored entry exactly once. When every venue is conforming and the
+time input increases in every cycle, the issue order is exactly stamp order
+with ties to the lower venue.
 
 Consolidation
 -------------
