@@ -29,6 +29,7 @@ module gz_ingress #(
   // Lane to storage
   logic [NUM_VENUES-1:0] handshake;
   logic [NUM_VENUES-1:0] room;
+  logic [NUM_VENUES-1:0] refill_room;
   logic [NUM_VENUES-1:0] write_valid;
   entry_t [NUM_VENUES-1:0] write_entry;
   logic [NUM_VENUES-1:0] spill_valid;
@@ -106,6 +107,7 @@ module gz_ingress #(
         .land_valid(land_valid && (land_venue == VENUE_INDEX_W'(v))),
         .land_entry(land_entry),
         .room(room[v]),
+        .refill_room(refill_room[v]),
         .release_take(queue.release_take[v]),
         .unreleased(queue.unreleased[v]),
         .release_stamp(queue.release_stamp[v]),
@@ -124,7 +126,7 @@ module gz_ingress #(
       .spill_valid(spill_valid),
       .spill_entry(spill_entry),
       .spill_grant(spill_grant),
-      .room(room),
+      .refill_room(refill_room),
       .refill_grant(refill_grant),
       .land_valid(land_valid),
       .land_venue(land_venue),

@@ -12,22 +12,25 @@ module gz_ingress_arbiter #(
     output logic grant_valid
 );
 
-  logic [INDEX_W-1:0] last_index;
-  logic [  WIDTH-1:0] above_last;
-  logic [  WIDTH-1:0] masked_request;
-  logic [  WIDTH-1:0] masked_grant;
-  logic [  WIDTH-1:0] plain_grant;
+  logic [WIDTH-1:0] above_last;
+  logic [WIDTH-1:0] masked_request;
+  logic [WIDTH-1:0] masked_grant;
+  logic [WIDTH-1:0] plain_grant;
 
-  // Prefer requests above the last grant
+  // Pick the lowest request, above the last grant first
+  // Each bit looks at every lower bit through its own OR tree rather than a
+  // carry chain, because the refill grant heads a path through the pool.
+  assign masked_request = request & above_last;
+
   always_comb begin
     for (int i = 0; i < WIDTH; i++) begin
-      above_last[i] = (i > int'(last_index));
+      logic [WIDTH-1:0] lower;
+      lower = WIDTH'((64'd1 << i) - 64'd1);
+      masked_grant[i] = masked_request[i] && ((masked_request & lower) == '0);
+      plain_grant[i] = request[i] && ((request & lower) == '0);
     end
   end
 
-  assign masked_request = request & above_last;
-  assign masked_grant = masked_request & (~masked_request + 1'b1);
-  assign plain_grant = request & (~request + 1'b1);
   assign grant = (masked_request != '0) ? masked_grant : plain_grant;
   assign grant_valid = (request != '0);
 
@@ -39,12 +42,14 @@ module gz_ingress_arbiter #(
     end
   end
 
-  // Remember the winner
+  // Remember which requests sit above the winner
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_index <= INDEX_W'(WIDTH - 1);
+      above_last <= '0;
     end else if (grant_valid) begin
-      last_index <= grant_index;
+      for (int i = 0; i < WIDTH; i++) begin
+        above_last[i] <= ((grant & WIDTH'((64'd1 << i) - 64'd1)) != '0);
+      end
     end
   end
 

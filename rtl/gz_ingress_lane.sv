@@ -44,6 +44,25 @@ module gz_ingress_lane #(
   import gz_pkg::*;
 
   localparam int OCCUPANCY_W = POOL_LIMIT_W + 1;
+  localparam int HALF_W = SEQ_W / 2;
+
+  typedef struct packed {
+    logic high_less;
+    logic high_equal;
+    logic low_less;
+    logic low_equal;
+  } half_compare_t;
+
+  // Compare a sequence number with an expected one, one half at a time
+  function automatic half_compare_t compare_halves(logic [SEQ_W-1:0] number,
+                                                   logic [SEQ_W-1:0] reference);
+    half_compare_t result;
+    result.high_less = (number[SEQ_W-1:HALF_W] < reference[SEQ_W-1:HALF_W]);
+    result.high_equal = (number[SEQ_W-1:HALF_W] == reference[SEQ_W-1:HALF_W]);
+    result.low_less = (number[HALF_W-1:0] < reference[HALF_W-1:0]);
+    result.low_equal = (number[HALF_W-1:0] == reference[HALF_W-1:0]);
+    return result;
+  endfunction
 
   // Capture stage
   // Reserved record bits are ignored, and synthesis removes their flops.
@@ -54,11 +73,14 @@ module gz_ingress_lane #(
 
   // Validation stage
   logic [SEQ_W-1:0] expected;
+  logic [SEQ_W-1:0] candidate;
+  logic [HALF_W-1:0] candidate_low;
+  logic [HALF_W-1:0] candidate_high;
+  logic [HALF_W-1:0] candidate_high_up;
+  logic candidate_carry;
   logic expected_known;
   logic resync_pending;
   logic sets_expected;
-  logic behind;
-  logic ahead;
   logic in_range;
   logic crossed;
   logic record_check;
@@ -66,6 +88,16 @@ module gz_ingress_lane #(
   entry_t checked_entry;
 
   // Placement stage
+  logic place_check;
+  logic place_sets;
+  logic place_valid_record;
+  logic candidate_taken;
+  half_compare_t versus_expected;
+  half_compare_t versus_candidate;
+  half_compare_t versus_current;
+  logic behind;
+  logic ahead;
+  logic takes_number;
   logic place_request;
   logic place_reject;
   logic place_heartbeat;
@@ -97,19 +129,43 @@ module gz_ingress_lane #(
     end
   end
 
-  // Compare against the expected sequence number
+  // Check the record fields
   assign record_heartbeat = capture_record.heartbeat;
   assign record_check = capture_valid && !record_heartbeat;
   assign sets_expected = !expected_known || resync_pending;
-  assign behind = !sets_expected && (capture_record.sequence_number < expected);
-  assign ahead = !sets_expected && (capture_record.sequence_number != expected);
   assign in_range = (capture_record.symbol < NUM_SYMBOLS);
   assign crossed = !capture_record.clear && (capture_record.bid_size != '0)
       && (capture_record.ask_size != '0) && (capture_record.bid_price >= capture_record.ask_price);
 
+  // Compare the sequence number in halves
+  // The verdict of the record ahead is not known yet, so the number is
+  // compared with both values the expected number can take. The halves are
+  // joined in the placement stage, and no stage holds a 64-bit compare.
   always_ff @(posedge clk) begin
-    if (record_check && !behind) begin
-      expected <= capture_record.sequence_number + 1'b1;
+    if (record_check) begin
+      versus_expected <= compare_halves(capture_record.sequence_number, expected);
+      versus_candidate <= compare_halves(capture_record.sequence_number, candidate);
+    end
+  end
+
+  // Keep the next number as separate halves
+  // Synthesis builds a 64-bit increment as one carry chain, so both high
+  // halves are kept and the low half's carry picks one in the next cycle.
+  always_ff @(posedge clk) begin
+    if (record_check) begin
+      candidate_low <= capture_record.sequence_number[HALF_W-1:0] + 1'b1;
+      candidate_high <= capture_record.sequence_number[SEQ_W-1:HALF_W];
+      candidate_high_up <= capture_record.sequence_number[SEQ_W-1:HALF_W] + 1'b1;
+      candidate_carry <= &capture_record.sequence_number[HALF_W-1:0];
+    end
+  end
+
+  assign candidate = {candidate_carry ? candidate_high_up : candidate_high, candidate_low};
+
+  // Fold the judged record into the expected number
+  always_ff @(posedge clk) begin
+    if (takes_number) begin
+      expected <= candidate;
     end
   end
 
@@ -140,24 +196,38 @@ module gz_ingress_lane #(
     checked_entry.symbol = capture_record.symbol[SYMBOL_W-1:0];
   end
 
-  // Register the verdict
+  // Register the checks
   // A take-up is not reported when a newer request arrives in the same or the
   // next cycle, so the control block keeps showing that request as waiting.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      place_request <= 1'b0;
-      place_reject <= 1'b0;
+      place_check <= 1'b0;
+      place_sets <= 1'b0;
+      place_valid_record <= 1'b0;
       place_heartbeat <= 1'b0;
-      place_gap_ahead <= 1'b0;
       place_resynced <= 1'b0;
+      candidate_taken <= 1'b0;
     end else begin
-      place_request <= record_check && !behind && in_range && !crossed;
-      place_reject <= record_check && (behind || !in_range || crossed);
+      place_check <= record_check;
+      place_sets <= sets_expected;
+      place_valid_record <= in_range && !crossed;
       place_heartbeat <= capture_valid && record_heartbeat;
-      place_gap_ahead <= record_check && !behind && ahead;
       place_resynced <= record_check && resync_pending && !resync;
+      candidate_taken <= takes_number;
     end
   end
+
+  // Join the halves against the current expected number
+  assign versus_current = candidate_taken ? versus_candidate : versus_expected;
+  assign behind = !place_sets && (versus_current.high_less
+      || (versus_current.high_equal && versus_current.low_less));
+  assign ahead = !place_sets && !(versus_current.high_equal && versus_current.low_equal);
+  assign takes_number = place_check && !behind;
+
+  // Give the verdict
+  assign place_request = takes_number && place_valid_record;
+  assign place_reject = place_check && (behind || !place_valid_record);
+  assign place_gap_ahead = takes_number && ahead;
 
   always_ff @(posedge clk) begin
     if (capture_valid) begin

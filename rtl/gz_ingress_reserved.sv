@@ -17,6 +17,7 @@ module gz_ingress_reserved #(
     input logic land_valid,
     input gz_pkg::entry_t land_entry,
     output logic room,
+    output logic refill_room,
 
     // Release and pop
     input logic release_take,
@@ -32,30 +33,47 @@ module gz_ingress_reserved #(
   logic [POINTER_W-1:0] landed_pointer;
   logic [POINTER_W-1:0] release_pointer;
   logic [POINTER_W-1:0] pop_pointer;
-  logic [POINTER_W-1:0] used;
+  logic [POINTER_W-1:0] alloc_next;
+  logic [POINTER_W-1:0] pop_next;
+  logic [POINTER_W-1:0] used_next;
+  logic [POINTER_W-1:0] refill_used;
+  logic [POINTER_W-1:0] release_after;
   logic store;
+  gz_pkg::stamp_t store_stamp;
 
   // Check the depth is a power of two
   if ((RESERVED_DEPTH & (RESERVED_DEPTH - 1)) != 0) begin : g_depth_check
     $error("RESERVED_DEPTH must be a power of two");
   end
 
-  assign used  = alloc_pointer - pop_pointer;
-  assign room  = (used < POINTER_W'(RESERVED_DEPTH));
   assign store = write_valid || land_valid;
+  assign alloc_next = alloc_pointer + POINTER_W'(write_valid || refill_reserve);
+  assign pop_next = pop_pointer + POINTER_W'(pop);
+  assign used_next = alloc_next - pop_next;
+
+  // Look ahead for the refill grant
+  // A direct write never meets a venue with pool entries, so it is left out
+  // of the next cycle's refill room. The count before the pop never exceeds
+  // RESERVED_DEPTH, so the late pop only needs an OR.
+  assign refill_used = alloc_pointer + POINTER_W'(refill_reserve) - pop_pointer;
+  assign refill_room = (refill_used < POINTER_W'(RESERVED_DEPTH)) || pop;
 
   // Advance the pointers
+  // The room flag is registered from the next pointers, so it always equals
+  // used < RESERVED_DEPTH and the pool's refill request starts from a flop.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alloc_pointer <= '0;
       landed_pointer <= '0;
       release_pointer <= '0;
       pop_pointer <= '0;
+      room <= 1'b1;
     end else begin
-      alloc_pointer <= alloc_pointer + POINTER_W'(write_valid || refill_reserve);
+      alloc_pointer <= alloc_next;
       landed_pointer <= landed_pointer + POINTER_W'(store);
       release_pointer <= release_pointer + POINTER_W'(release_take);
-      pop_pointer <= pop_pointer + POINTER_W'(pop);
+      pop_pointer <= pop_next;
+      room <= (used_next < POINTER_W'(RESERVED_DEPTH));
     end
   end
 
@@ -68,9 +86,26 @@ module gz_ingress_reserved #(
     end
   end
 
-  // Read the release candidate and the head
+  // Keep the release candidate's stamp in a register
+  // The stamp feeds the sequencer's key compare, so it is loaded from the slot
+  // the release pointer moves to, or from the entry stored in the same cycle.
+  assign release_after = release_pointer + 1'b1;
+  assign store_stamp = write_valid ? write_entry.stamp : land_entry.stamp;
+
+  always_ff @(posedge clk) begin
+    if (release_take) begin
+      if (store && (landed_pointer == release_after)) begin
+        release_stamp <= store_stamp;
+      end else begin
+        release_stamp <= slot[release_after[SLOT_W-1:0]].stamp;
+      end
+    end else if (store && (landed_pointer == release_pointer)) begin
+      release_stamp <= store_stamp;
+    end
+  end
+
+  // Read the head
   assign unreleased = (landed_pointer != release_pointer);
-  assign release_stamp = slot[release_pointer[SLOT_W-1:0]].stamp;
   assign head_entry = slot[pop_pointer[SLOT_W-1:0]];
 
 endmodule

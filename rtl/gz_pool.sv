@@ -16,7 +16,7 @@ module gz_pool #(
     output logic [NUM_VENUES-1:0] spill_grant,
 
     // Reserved queue side
-    input logic [NUM_VENUES-1:0] room,
+    input logic [NUM_VENUES-1:0] refill_room,
     output logic [NUM_VENUES-1:0] refill_grant,
     output logic land_valid,
     output logic [VENUE_INDEX_W-1:0] land_venue,
@@ -35,6 +35,7 @@ module gz_pool #(
   logic [POOL_INDEX_W-1:0] free_head;
   logic [POOL_INDEX_W-1:0] free_tail;
   logic [POOL_COUNT_W-1:0] free_count;
+  logic [POOL_COUNT_W-1:0] free_count_next;
   logic free_pending_valid;
   logic [POOL_INDEX_W-1:0] free_pending_index;
   logic free_list_empty;
@@ -47,6 +48,10 @@ module gz_pool #(
   logic [NUM_VENUES-1:0][POOL_INDEX_W-1:0] list_head;
   logic [NUM_VENUES-1:0][POOL_INDEX_W-1:0] list_tail;
   logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count;
+  logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count_next;
+  logic [NUM_VENUES-1:0] listed;
+  logic [NUM_VENUES-1:0] listed_next;
+  logic [NUM_VENUES-1:0] single;
 
   // Spill write
   logic alloc_ready;
@@ -57,6 +62,10 @@ module gz_pool #(
 
   // Refill read
   logic [NUM_VENUES-1:0] refill_request;
+  logic [NUM_VENUES-1:0] grant_ahead;
+  logic [VENUE_INDEX_W-1:0] venue_ahead;
+  logic go_ahead;
+  logic [POOL_INDEX_W-1:0] index_ahead;
   logic refill_go;
   logic [VENUE_INDEX_W-1:0] refill_venue;
   logic [POOL_INDEX_W-1:0] refill_index;
@@ -77,9 +86,10 @@ module gz_pool #(
   end
 
   // Pick the entry for a spill write
+  // The empty flag is registered beside free_count, because alloc_index fans
+  // out to every word of the link array.
   // An entry freed by a refill reaches the free list one cycle after its
   // data read, so a spill handed that entry never writes the word being read.
-  assign free_list_empty = (free_count == '0);
   assign alloc_ready = !free_list_empty || free_pending_valid;
   assign alloc_index = free_list_empty ? free_pending_index : free_list[free_head];
 
@@ -97,12 +107,11 @@ module gz_pool #(
 
   assign spill_data = spill_entry[spill_venue];
 
-  // Grant one refill read
-  always_comb begin
-    for (int v = 0; v < NUM_VENUES; v++) begin
-      refill_request[v] = (list_count[v] != '0) && room[v];
-    end
-  end
+  // Grant the next cycle's refill read
+  // The refill is granted one cycle ahead from the next list counts and room,
+  // and the grant and read index are registered. The pointer chase through
+  // the link array then starts from a flop instead of the arbiter.
+  assign refill_request = listed_next & refill_room;
 
   gz_ingress_arbiter #(
       .WIDTH(NUM_VENUES)
@@ -110,21 +119,46 @@ module gz_pool #(
       .clk(clk),
       .rst_n(rst_n),
       .request(refill_request),
-      .grant(refill_grant),
-      .grant_index(refill_venue),
-      .grant_valid(refill_go)
+      .grant(grant_ahead),
+      .grant_index(venue_ahead),
+      .grant_valid(go_ahead)
   );
 
-  assign refill_index = list_head[refill_venue];
+  // Select the next head of the granted list
+  always_comb begin
+    index_ahead = '0;
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      index_ahead |= grant_ahead[v] ? list_head[v] : '0;
+    end
+    if ((grant_ahead & refill_grant) != '0) begin
+      index_ahead = next_head;
+    end else if ((grant_ahead & spill_grant & ~listed) != '0) begin
+      index_ahead = alloc_index;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refill_grant <= '0;
+      refill_go <= 1'b0;
+    end else begin
+      refill_grant <= grant_ahead;
+      refill_go <= go_ahead;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    refill_venue <= venue_ahead;
+    refill_index <= index_ahead;
+  end
 
   // Chase the link of the refilled entry
   // A one-entry list appended in the same cycle takes its new head from the
   // spill write, because the link word is written at the end of this cycle.
-  assign link_write = spill_go && (list_count[spill_venue] != '0);
+  assign link_write = |(spill_grant & listed);
   assign link_write_index = list_tail[spill_venue];
   assign link_read_data = link[refill_index];
-  assign link_bypass = spill_go && refill_go && (spill_venue == refill_venue)
-      && (list_count[refill_venue] == POOL_COUNT_W'(1));
+  assign link_bypass = |(spill_grant & refill_grant & single);
   assign next_head = link_bypass ? alloc_index : link_read_data;
 
   always_ff @(posedge clk) begin
@@ -136,26 +170,40 @@ module gz_pool #(
   // Update list heads and tails
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VENUES; v++) begin
-      if (refill_go && (refill_venue == VENUE_INDEX_W'(v))) begin
+      if (refill_grant[v]) begin
         list_head[v] <= next_head;
-      end else if (spill_go && (spill_venue == VENUE_INDEX_W'(v)) && (list_count[v] == '0)) begin
+      end else if (spill_grant[v] && !listed[v]) begin
         list_head[v] <= alloc_index;
       end
-      if (spill_go && (spill_venue == VENUE_INDEX_W'(v))) begin
+      if (spill_grant[v]) begin
         list_tail[v] <= alloc_index;
       end
     end
   end
 
   // Count listed and held entries
+  // The listed and single flags mirror list_count so that the refill request
+  // and the link bypass need no count compare after the arbiters.
+  always_comb begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      list_count_next[v] = list_count[v] + POOL_COUNT_W'(spill_grant[v])
+          - POOL_COUNT_W'(refill_grant[v]);
+    end
+  end
+
+  assign listed_next = spill_grant | (listed & ~(refill_grant & single));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_count <= '0;
+      listed <= '0;
+      single <= '0;
       pool_count <= '0;
     end else begin
       for (int v = 0; v < NUM_VENUES; v++) begin
-        list_count[v] <= list_count[v] + POOL_COUNT_W'(spill_grant[v])
-            - POOL_COUNT_W'(refill_grant[v]);
+        list_count[v] <= list_count_next[v];
+        listed[v] <= listed_next[v];
+        single[v] <= (list_count_next[v] == POOL_COUNT_W'(1));
         pool_count[v] <= pool_count[v] + POOL_COUNT_W'(spill_grant[v])
             - POOL_COUNT_W'(land_valid && (land_venue == VENUE_INDEX_W'(v)));
       end
@@ -166,6 +214,7 @@ module gz_pool #(
   assign free_pop = spill_go && !free_list_empty;
   assign free_bypass = spill_go && free_list_empty;
   assign free_push = free_pending_valid && !free_bypass;
+  assign free_count_next = free_count + POOL_COUNT_W'(free_push) - POOL_COUNT_W'(free_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -186,9 +235,10 @@ module gz_pool #(
       for (int i = 0; i < POOL_DEPTH; i++) begin
         free_list[i] <= POOL_INDEX_W'(i);
       end
-      free_head  <= '0;
-      free_tail  <= '0;
+      free_head <= '0;
+      free_tail <= '0;
       free_count <= POOL_COUNT_W'(POOL_DEPTH);
+      free_list_empty <= 1'b0;
     end else begin
       if (free_push) begin
         free_list[free_tail] <= free_pending_index;
@@ -197,7 +247,8 @@ module gz_pool #(
       if (free_pop) begin
         free_head <= free_head + 1'b1;
       end
-      free_count <= free_count + POOL_COUNT_W'(free_push) - POOL_COUNT_W'(free_pop);
+      free_count <= free_count_next;
+      free_list_empty <= (free_count_next == '0);
     end
   end
 

@@ -28,6 +28,7 @@ module gz_ingress_chk #(
     // Placement
     input logic [NUM_VENUES-1:0] write_valid,
     input logic [NUM_VENUES-1:0] room,
+    input logic [NUM_VENUES-1:0] refill_room,
     input logic [NUM_VENUES-1:0] spill_valid,
     input logic [NUM_VENUES-1:0] spill_grant,
     input logic alloc_ready,
@@ -50,8 +51,11 @@ module gz_ingress_chk #(
     input logic [POOL_INDEX_W-1:0] free_head,
     input logic [POOL_INDEX_W-1:0] free_tail,
     input logic [POOL_COUNT_W-1:0] free_count,
+    input logic free_list_empty,
     input logic free_pending_valid,
-    input logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count
+    input logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count,
+    input logic [NUM_VENUES-1:0] listed,
+    input logic [NUM_VENUES-1:0] single
 );
 
   localparam int COUNT_W = 32;
@@ -198,6 +202,13 @@ module gz_ingress_chk #(
            free_pending_valid, pool_used);
   end
 
+  a_free_empty_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) free_list_empty == (free_count == '0))
+  else begin
+    failures++;
+    $error("free list empty flag disagrees with free_count %0d", free_count);
+  end
+
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_venue
     // Reserved queue bounds
     a_reserved_bound :
@@ -212,6 +223,22 @@ module gz_ingress_chk #(
     else begin
       failures++;
       $error("venue %0d stored without room", v);
+    end
+
+    a_room_registered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        room[v] == (reserved_used[v] < COUNT_W'(RESERVED_DEPTH)))
+    else begin
+      failures++;
+      $error("venue %0d room flag disagrees with its reserved count", v);
+    end
+
+    a_refill_room_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && (list_count[v] != '0) |-> (room[v] == $past(refill_room[v])))
+    else begin
+      failures++;
+      $error("venue %0d refill grant used a room flag that differs from the reserved count", v);
     end
 
     a_one_store :
@@ -254,6 +281,14 @@ module gz_ingress_chk #(
     else begin
       failures++;
       $error("venue %0d listed more pool entries than it holds", v);
+    end
+
+    a_listed_registered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (listed[v] == (list_count[v] != '0)) && (single[v] == (list_count[v] == POOL_COUNT_W'(1))))
+    else begin
+      failures++;
+      $error("venue %0d list flags disagree with its list count %0d", v, list_count[v]);
     end
 
     // Release and pop rules
@@ -303,6 +338,7 @@ bind gz_ingress gz_ingress_chk #(
     .head_stamp(queue.head.stamp),
     .write_valid(write_valid),
     .room(room),
+    .refill_room(refill_room),
     .spill_valid(spill_valid),
     .spill_grant(spill_grant),
     .alloc_ready(u_pool.alloc_ready),
@@ -323,6 +359,9 @@ bind gz_ingress gz_ingress_chk #(
     .free_head(u_pool.free_head),
     .free_tail(u_pool.free_tail),
     .free_count(u_pool.free_count),
+    .free_list_empty(u_pool.free_list_empty),
     .free_pending_valid(u_pool.free_pending_valid),
-    .list_count(u_pool.list_count)
+    .list_count(u_pool.list_count),
+    .listed(u_pool.listed),
+    .single(u_pool.single)
 );

@@ -94,6 +94,7 @@ module tb_gz_ingress;
   int count_rejected[NUM_VENUES];
   int count_heartbeat[NUM_VENUES];
   int count_gap_marked[NUM_VENUES];
+  int count_popped[NUM_VENUES];
   int count_link_bypass;
   int count_free_bypass;
   int count_spill_wait;
@@ -424,6 +425,7 @@ module tb_gz_ingress;
       head_expected_venue = chosen;
       head_expected_entry = model_queue[chosen].pop_front();
       released_unpopped[chosen]--;
+      count_popped[chosen]++;
       if (model_queue[chosen].size() == 0) begin
         near_full[chosen] = 1'b0;
       end
@@ -524,6 +526,7 @@ module tb_gz_ingress;
       count_rejected[v] = 0;
       count_heartbeat[v] = 0;
       count_gap_marked[v] = 0;
+      count_popped[v] = 0;
       config_bus.active.pool_limit[v] = POOL_LIMIT_W'(RESET_POOL_LIMIT);
     end
     count_link_bypass = 0;
@@ -681,6 +684,25 @@ module tb_gz_ingress;
     expect_count("heartbeats", 2, count_heartbeat[2], 1);
     expect_count("gap-marked", 2, count_gap_marked[2], 2);
     end_test("sequence_numbers");
+  endtask
+
+  // Numbers whose halves differ in both directions, back to back
+  task automatic test_sequence_halves();
+    start_test("sequence_halves");
+    send(3, make_update(3, 64'h1_FFFF_FFFE, 4, 100, 101, 1, 1));
+    send(3, make_update(3, 64'h1_FFFF_FFFF, 4, 100, 101, 1, 1));
+    send(3, make_update(3, 64'h2_0000_0000, 4, 100, 101, 1, 1));
+    send(3, make_update(3, 64'h1_FFFF_FFFF, 4, 100, 101, 1, 1));
+    send(3, make_update(3, 64'h2_0000_0000, 4, 100, 101, 1, 1));
+    send(3, make_update(3, 64'h3_0000_0000, 4, 100, 101, 1, 1));
+    send(3, make_update(3, 64'h3_0000_0001, 4, 100, 101, 1, 1));
+    send(3, make_update(3, 64'h2_FFFF_FFFF, 4, 100, 101, 1, 1));
+    send(3, make_update(3, 64'h3_0000_0002, 4, 100, 101, 1, 1));
+    settle();
+    expect_count("stored", 3, count_stored[3], 6);
+    expect_count("rejected", 3, count_rejected[3], 3);
+    expect_count("gap-marked", 3, count_gap_marked[3], 1);
+    end_test("sequence_halves");
   endtask
 
   task automatic test_cross_and_range();
@@ -909,6 +931,34 @@ module tb_gz_ingress;
     end_test("flood_beside_conforming");
   endtask
 
+  // A venue living in the pool must still be popped once per cycle
+  task automatic test_pool_refill_rate();
+    localparam int WINDOW = 400;
+    int popped_before;
+    start_test("pool_refill_rate");
+    config_bus.active.pool_limit[0] = 10'd256;
+    send_updates(0, 1500);
+    run(200);
+    if (dut.pool_count[0] < 100) begin
+      fail($sformatf("venue 0 holds only %0d pool entries before the window", dut.pool_count[0]));
+    end
+    release_rate = 100;
+    pop_rate = 100;
+    run(20);
+    popped_before = count_popped[0];
+    run(WINDOW);
+    $display("  venue 0 popped %0d times in %0d cycles from the pool", count_popped[0] - popped_before,
+             WINDOW);
+    if (count_popped[0] - popped_before < WINDOW - 2) begin
+      fail($sformatf("venue 0 popped %0d times in %0d cycles, expected one a cycle",
+                     count_popped[0] - popped_before, WINDOW));
+    end
+    if (dut.pool_count[0] == 0) begin
+      fail("venue 0 left the pool before the window ended");
+    end
+    end_test("pool_refill_rate");
+  endtask
+
   task automatic test_spill_contention();
     start_test("spill_contention");
     for (int v = 0; v < NUM_VENUES; v++) begin
@@ -1074,6 +1124,7 @@ module tb_gz_ingress;
     test_first_cycle_after_reset();
     test_reset_mid_traffic();
     test_sequence_numbers();
+    test_sequence_halves();
     test_cross_and_range();
     test_equal_stamps();
     test_pool_limit();
@@ -1085,6 +1136,7 @@ module tb_gz_ingress;
     test_collision_full_pool();
     test_flood_beside_conforming();
     test_spill_contention();
+    test_pool_refill_rate();
     test_resync();
     test_random(random_segments, 2500);
 
