@@ -36,6 +36,8 @@ module gz_ingress #(
   entry_t [NUM_VENUES-1:0] spill_entry;
   logic [NUM_VENUES-1:0] spill_grant;
   logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count;
+  logic [NUM_VENUES-1:0] overflow_busy;
+  logic [NUM_VENUES-1:0] release_refilled;
   logic [NUM_VENUES-1:0] pop;
 
   // Pool to reserved queues
@@ -85,7 +87,7 @@ module gz_ingress #(
         .spill_entry(spill_entry[v]),
         .spill_grant(spill_grant[v]),
         .pool_count(pool_count[v]),
-        .backlogged(queue.backlogged[v]),
+        .overflow_busy(overflow_busy[v]),
         .pop(pop[v]),
         .accepted(events.accepted[v]),
         .rejected(events.rejected[v]),
@@ -111,10 +113,16 @@ module gz_ingress #(
         .release_take(queue.release_take[v]),
         .unreleased(queue.unreleased[v]),
         .release_stamp(queue.release_stamp[v]),
+        .release_refilled(release_refilled[v]),
         .pop(pop[v]),
         .head_entry(head_entry[v])
     );
   end
+
+  // Key refilled entries late
+  // A refilled candidate keeps its venue backlogged after the overflow path
+  // has emptied, so the sequencer never keys it by its old stamp.
+  assign queue.backlogged = overflow_busy | release_refilled;
 
   // Shared pool
   gz_pool #(

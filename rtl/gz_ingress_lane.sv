@@ -27,7 +27,7 @@ module gz_ingress_lane #(
     output gz_pkg::entry_t spill_entry,
     input logic spill_grant,
     input logic [POOL_COUNT_W-1:0] pool_count,
-    output logic backlogged,
+    output logic overflow_busy,
 
     // Issue
     input logic pop,
@@ -105,7 +105,6 @@ module gz_ingress_lane #(
   logic place_resynced;
   entry_t place_entry;
   logic gap_note;
-  logic overflow_busy;
   logic spill_free;
   logic [OCCUPANCY_W-1:0] occupancy;
   logic under_limit;
@@ -253,7 +252,6 @@ module gz_ingress_lane #(
   end
 
   assign write_entry = marked_entry;
-  assign backlogged  = overflow_busy;
 
   // Carry a gap to the next stored entry
   always_ff @(posedge clk) begin

@@ -23,12 +23,15 @@ module gz_ingress_reserved #(
     input logic release_take,
     output logic unreleased,
     output gz_pkg::stamp_t release_stamp,
+    output logic release_refilled,
     input logic pop,
     output gz_pkg::entry_t head_entry
 );
   import gz_pkg::entry_t;
 
   entry_t slot[RESERVED_DEPTH];
+  logic [RESERVED_DEPTH-1:0] slot_refilled;
+  logic candidate_refilled;
   logic [POINTER_W-1:0] alloc_pointer;
   logic [POINTER_W-1:0] landed_pointer;
   logic [POINTER_W-1:0] release_pointer;
@@ -86,6 +89,15 @@ module gz_ingress_reserved #(
     end
   end
 
+  // Mark entries that came through the pool
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_refilled <= '0;
+    end else if (store) begin
+      slot_refilled[landed_pointer[SLOT_W-1:0]] <= !write_valid;
+    end
+  end
+
   // Keep the release candidate's stamp in a register
   // The stamp feeds the sequencer's key compare, so it is loaded from the slot
   // the release pointer moves to, or from the entry stored in the same cycle.
@@ -104,8 +116,26 @@ module gz_ingress_reserved #(
     end
   end
 
-  // Read the head
+  // Keep the candidate's pool flag beside its stamp
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      candidate_refilled <= 1'b0;
+    end else if (release_take) begin
+      if (store && (landed_pointer == release_after)) begin
+        candidate_refilled <= !write_valid;
+      end else begin
+        candidate_refilled <= slot_refilled[release_after[SLOT_W-1:0]];
+      end
+    end else if (store && (landed_pointer == release_pointer)) begin
+      candidate_refilled <= !write_valid;
+    end
+  end
+
+  // Read the head and the candidate
+  // The pool flag is masked with no candidate, because it was loaded from a
+  // slot that may hold an entry already released.
   assign unreleased = (landed_pointer != release_pointer);
+  assign release_refilled = unreleased && candidate_refilled;
   assign head_entry = slot[pop_pointer[SLOT_W-1:0]];
 
 endmodule

@@ -5,6 +5,7 @@ module gz_ingress_chk #(
     parameter int RESERVED_DEPTH = gz_pkg::RESERVED_DEPTH,
     parameter int POOL_DEPTH = gz_pkg::POOL_DEPTH,
     localparam int VENUE_INDEX_W = (NUM_VENUES > 1) ? $clog2(NUM_VENUES) : 1,
+    localparam int SLOT_W = (RESERVED_DEPTH > 1) ? $clog2(RESERVED_DEPTH) : 1,
     localparam int POOL_INDEX_W = (POOL_DEPTH > 1) ? $clog2(POOL_DEPTH) : 1,
     localparam int POOL_COUNT_W = $clog2(POOL_DEPTH + 1)
 ) (
@@ -18,6 +19,7 @@ module gz_ingress_chk #(
 
     // Sequencer side
     input logic [NUM_VENUES-1:0] unreleased,
+    input logic [NUM_VENUES-1:0] backlogged,
     input logic [NUM_VENUES-1:0] release_take,
     input logic pop_valid,
     input logic [VENUE_INDEX_W-1:0] pop_venue,
@@ -69,6 +71,11 @@ module gz_ingress_chk #(
   logic [NUM_VENUES-1:0][COUNT_W-1:0] spill_wait;
   logic [NUM_VENUES-1:0][COUNT_W-1:0] refills_in_flight;
   gz_pkg::stamp_t [NUM_VENUES-1:0] last_popped_stamp;
+  logic [NUM_VENUES-1:0] landing;
+  logic [NUM_VENUES-1:0][RESERVED_DEPTH-1:0] through_pool;
+  logic [NUM_VENUES-1:0][SLOT_W-1:0] stored_slot;
+  logic [NUM_VENUES-1:0][SLOT_W-1:0] released_slot;
+  logic [NUM_VENUES-1:0] releasing_refilled;
 
   // Count failed assertions for the testbench
   initial failures = 0;
@@ -96,6 +103,32 @@ module gz_ingress_chk #(
       for (int v = 0; v < NUM_VENUES; v++) begin
         refills_in_flight[v] <= refills_in_flight[v] + COUNT_W'(refill_grant[v])
             - COUNT_W'(land_valid && (land_venue == VENUE_INDEX_W'(v)));
+      end
+    end
+  end
+
+  // Shadow the pool origin of reserved entries in landing order
+  always_comb begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      landing[v] = land_valid && (land_venue == VENUE_INDEX_W'(v));
+      releasing_refilled[v] = release_take[v] && through_pool[v][released_slot[v]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      through_pool  <= '0;
+      stored_slot   <= '0;
+      released_slot <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        if (write_valid[v] || landing[v]) begin
+          through_pool[v][stored_slot[v]] <= landing[v];
+          stored_slot[v] <= stored_slot[v] + 1'b1;
+        end
+        if (release_take[v]) begin
+          released_slot[v] <= released_slot[v] + 1'b1;
+        end
       end
     end
   end
@@ -291,6 +324,30 @@ module gz_ingress_chk #(
       $error("venue %0d list flags disagree with its list count %0d", v, list_count[v]);
     end
 
+    a_one_landing :
+    assert property (@(posedge clk) disable iff (!rst_n) !(write_valid[v] && landing[v]))
+    else begin
+      failures++;
+      $error("venue %0d direct write and refill landing in one cycle", v);
+    end
+
+    // Late keying of refilled entries
+    a_refilled_released_backlogged :
+    assert property (@(posedge clk) disable iff (!rst_n) releasing_refilled[v] |-> backlogged[v])
+    else begin
+      failures++;
+      $error("venue %0d released an entry that came through the pool without backlogged", v);
+    end
+
+    a_direct_released_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (release_take[v] && !releasing_refilled[v] && !spill_valid[v] && (pool_count[v] == '0))
+        |-> !backlogged[v])
+    else begin
+      failures++;
+      $error("venue %0d backlogged with an empty overflow path and a direct entry", v);
+    end
+
     // Release and pop rules
     a_release_when_unreleased :
     assert property (@(posedge clk) disable iff (!rst_n) release_take[v] |-> unreleased[v])
@@ -330,6 +387,7 @@ bind gz_ingress gz_ingress_chk #(
     .venue_tready(venue_tready),
     .pool_limit(config_bus.active.pool_limit),
     .unreleased(queue.unreleased),
+    .backlogged(queue.backlogged),
     .release_take(queue.release_take),
     .pop_valid(queue.pop_valid),
     .pop_venue(queue.pop_venue),

@@ -98,6 +98,12 @@ module tb_gz_ingress;
   int count_link_bypass;
   int count_free_bypass;
   int count_spill_wait;
+  int count_pooled_released;
+  int count_pooled_released_late;
+  int count_candidate_bypass;
+  int watch_venue;
+  int pooled_first;
+  int pooled_last;
   int checker_failures_at_start;
 
   // Report a mismatch
@@ -874,6 +880,125 @@ module tb_gz_ingress;
     end
   endtask
 
+  // Step and check the key choice of each release of the watched venue
+  task automatic step_watching();
+    int index;
+    bit overflow_empty;
+    bit pooled;
+    step();
+    if (!rst_n || !queue_bus.release_take[watch_venue]) begin
+      return;
+    end
+    index = count_popped[watch_venue] + released_unpopped[watch_venue] - 1;
+    pooled = (index >= pooled_first) && (index <= pooled_last);
+    overflow_empty = (dut.pool_count[watch_venue] == '0) && !dut.spill_valid[watch_venue];
+    if (pooled) begin
+      count_pooled_released++;
+      count_pooled_released_late += int'(overflow_empty);
+      if (queue_bus.backlogged[watch_venue] !== 1'b1) begin
+        fail($sformatf(
+             "venue %0d released refilled entry %0d without backlogged", watch_venue, index));
+      end
+    end else if (overflow_empty && (queue_bus.backlogged[watch_venue] !== 1'b0)) begin
+      fail($sformatf("venue %0d released direct entry %0d with backlogged", watch_venue, index));
+    end
+  endtask
+
+  task automatic run_watching(int cycles);
+    repeat (cycles) step_watching();
+  endtask
+
+  // Count candidate loads that take a refill landing in the same cycle
+  always @(posedge clk) begin
+    if (dut.g_venue[12].u_reserved.release_take && dut.g_venue[12].u_reserved.land_valid
+        && (dut.g_venue[12].u_reserved.landed_pointer == dut.g_venue[12].u_reserved.release_after)) begin
+      count_candidate_bypass++;
+    end
+  end
+
+  // Prepare venue 12 with entries in the pool and its reserved queue released
+  task automatic park_in_pool(int pooled);
+    watch_venue = 12;
+    pooled_first = RESERVED_DEPTH;
+    pooled_last = RESERVED_DEPTH + pooled - 1;
+    count_pooled_released = 0;
+    count_pooled_released_late = 0;
+    count_candidate_bypass = 0;
+    pop_enable[12] = 1'b0;
+    release_rate = 100;
+    send_updates(12, RESERVED_DEPTH + pooled);
+    settle();
+    run_watching(6);
+    expect_count("pool entries", 12, int'(dut.pool_count[12]), pooled);
+  endtask
+
+  task automatic test_last_refilled_held();
+    start_test("last_refilled_held");
+    park_in_pool(1);
+
+    // Hold the refilled entry as the candidate after the pool empties
+    release_enable[12] = 1'b0;
+    forced_pop = 12;
+    run_watching(8);
+    if ((dut.pool_count[12] != '0) || dut.spill_valid[12] || !queue_bus.unreleased[12]) begin
+      fail("venue 12 refilled entry not waiting with an empty overflow path");
+    end
+    if (queue_bus.backlogged[12] !== 1'b1) begin
+      fail("venue 12 not backlogged with a refilled candidate");
+    end
+
+    // Store a direct entry behind it
+    forced_pop = 12;
+    run_watching(2);
+    send_updates(12, 1);
+    settle();
+    run_watching(3);
+    expect_count("stored", 12, count_stored[12], RESERVED_DEPTH + 2);
+    if (queue_bus.backlogged[12] !== 1'b1) begin
+      fail("venue 12 lost backlogged when a direct entry arrived");
+    end
+
+    // Release the refilled entry, then hold the direct one
+    release_enable[12] = 1'b1;
+    run_watching(1);
+    release_enable[12] = 1'b0;
+    run_watching(2);
+    if (!queue_bus.unreleased[12] || (queue_bus.backlogged[12] !== 1'b0)) begin
+      fail("venue 12 still backlogged with a direct candidate and an empty overflow path");
+    end
+    release_enable[12] = 1'b1;
+    run_watching(4);
+    expect_count("refilled releases", 12, count_pooled_released, 1);
+    expect_count("refilled releases after the pool emptied", 12, count_pooled_released_late, 1);
+    end_test("last_refilled_held");
+  endtask
+
+  task automatic test_last_refilled_back_to_back();
+    start_test("last_refilled_back_to_back");
+    park_in_pool(2);
+
+    // Land both pool entries on consecutive cycles, releasing as they land
+    forced_pop = 12;
+    step_watching();
+    forced_pop = 12;
+    run_watching(10);
+    $display("  candidate loaded from a landing refill %0d times", count_candidate_bypass);
+    if (count_candidate_bypass == 0) begin
+      fail("no refill landed beside the release of the candidate ahead of it");
+    end
+    expect_count("refilled releases", 12, count_pooled_released, 2);
+    if (count_pooled_released_late == 0) begin
+      fail("no refilled entry was released after the pool emptied");
+    end
+
+    // Later entries go direct and keep their stamps
+    pop_enable[12] = 1'b1;
+    pop_rate = 100;
+    send_updates(12, 3);
+    repeat (20) step_watching();
+    end_test("last_refilled_back_to_back");
+  endtask
+
   task automatic test_full_pool();
     start_test("full_pool");
     for (int v = 1; v < NUM_VENUES; v++) begin
@@ -1132,6 +1257,8 @@ module tb_gz_ingress;
     test_spill_waits_newer_arrives();
     test_one_entry_list();
     test_last_refill_meets_arrival();
+    test_last_refilled_held();
+    test_last_refilled_back_to_back();
     test_full_pool();
     test_collision_full_pool();
     test_flood_beside_conforming();
