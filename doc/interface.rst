@@ -545,6 +545,10 @@ Several venues accepted in the same cycle       equal stamps; conforming ones ar
 Sweep op and live op on one symbol              applied in issue order; the order between them is free
 Ops on one symbol in any cycles                 applied in issue order; each op's result includes every
                                                 earlier op on the symbol and the op itself
+Ops on one symbol within a few cycles           each is compared with the result published by, or cleared
+                                                by the init op of, the op on the symbol issued before it
+Read of OUT_SEQ while beats wait in the FIFO    returns the number the next published beat will get;
+                                                beats still in the egress FIFO hold lower numbers
 =============================================== ==========================================================
 
 Error cases
