@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 # Formal proof runner
 
+import concurrent.futures
+import os
 import pathlib
 import subprocess
 import sys
@@ -35,12 +37,14 @@ def main() -> int:
     if not proofs:
         print("formal: no proofs found")
         return 1
+    # Run the proofs side by side, each with one solver
     failed = 0
-    for sby in proofs:
-        status, elapsed = run(sby)
-        ok = status == "PASS"
-        failed += not ok
-        print(f"formal: {sby.parent.name}/{sby.stem}: {status} ({elapsed:.0f} s)", flush=True)
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    with concurrent.futures.ThreadPoolExecutor(jobs) as pool:
+        for sby, (status, elapsed) in zip(proofs, pool.map(run, proofs)):
+            ok = status == "PASS"
+            failed += not ok
+            print(f"formal: {sby.parent.name}/{sby.stem}: {status} ({elapsed:.0f} s)", flush=True)
     print(f"{len(proofs) - failed} passed, {failed} failed")
     return 1 if failed else 0
 

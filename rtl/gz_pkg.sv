@@ -215,6 +215,23 @@ package gz_pkg;
     logic [SEQ_W-1:0] sequence_number;
   } montage_beat_t;
 
+  // Compare stamps as a log-depth tree of less and equal flags
+  // Written out because synthesis builds a plain 64-bit less-than as a ripple
+  // chain, which does not fit one stage together with the pop fan-out.
+  function automatic logic stamp_before(input stamp_t first, input stamp_t second);
+    stamp_t less;
+    stamp_t same;
+    less = ~first & second;
+    same = ~(first ^ second);
+    for (int span = 1; span < $bits(stamp_t); span *= 2) begin
+      for (int low = 0; low + span < $bits(stamp_t); low += 2 * span) begin
+        less[low] = less[low+span] | (same[low+span] & less[low]);
+        same[low] = same[low+span] & same[low];
+      end
+    end
+    return less[0];
+  endfunction
+
   // Active configuration
   typedef struct packed {
     logic [STALE_TIMEOUT_W-1:0] stale_timeout;

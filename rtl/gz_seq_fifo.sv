@@ -6,49 +6,42 @@ module gz_seq_fifo
     input logic clk,
     input logic rst_n,
 
-    input logic   push,
-    input token_t push_token,
-    output logic  room,
+    input  logic   push,
+    input  token_t push_token,
+    output logic   room,
 
     input  logic   pop,
     output logic   head_valid,
     output token_t head_token
 );
 
-  localparam int DEPTH = 2;
-  localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
+  logic   tail_valid;
+  token_t tail_token;
 
-  logic [COUNT_W-1:0] count;
-  logic read_index;
-  logic write_index;
-  token_t entries[DEPTH];
-
-  assign room = (count < FULL);
-  assign head_valid = (count != '0);
-  assign head_token = entries[read_index];
+  assign room = !tail_valid;
 
   // Track occupancy
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count <= '0;
-      read_index <= 1'b0;
-      write_index <= 1'b0;
+      head_valid <= 1'b0;
+      tail_valid <= 1'b0;
     end else begin
-      count <= count + COUNT_W'(push) - COUNT_W'(pop);
-      if (push) begin
-        write_index <= ~write_index;
-      end
-      if (pop) begin
-        read_index <= ~read_index;
-      end
+      head_valid <= push || tail_valid || (head_valid && !pop);
+      tail_valid <= (tail_valid && !pop) || (head_valid && push && !pop);
     end
   end
 
   // Store tokens
+  // The head has a register of its own, with no read mux, so that the merge
+  // compare of the next level starts at a flop.
   always_ff @(posedge clk) begin
-    if (push) begin
-      entries[write_index] <= push_token;
+    if (pop && tail_valid) begin
+      head_token <= tail_token;
+    end else if (push && (!head_valid || pop)) begin
+      head_token <= push_token;
+    end
+    if (push && head_valid && !pop) begin
+      tail_token <= push_token;
     end
   end
 

@@ -10,13 +10,13 @@ module gz_seq_leaf
     input logic clk,
     input logic rst_n,
 
-    input logic                 unreleased,
-    input stamp_t               release_stamp,
-    input logic                 backlogged,
-    input stamp_t               release_time,
-    input logic                 has_credit,
-    output logic                release_take,
-    output logic                pay,
+    input  logic   unreleased,
+    input  stamp_t release_stamp,
+    input  logic   backlogged,
+    input  stamp_t release_time,
+    input  logic   has_credit,
+    output logic   release_take,
+    output logic   pay,
 
     output logic   credit_valid,
     output token_t credit_token,
@@ -38,7 +38,7 @@ module gz_seq_leaf
   token_t token;
 
   // Key a backlogged venue by the later of its stamp and the delayed time
-  assign late = (backlogged || (spare_held != '0)) && (release_time > release_stamp);
+  assign late = (backlogged || (spare_held != '0)) && stamp_before(release_stamp, release_time);
   assign token.key = late ? release_time : release_stamp;
   assign token.venue = venue_t'(VENUE);
 

@@ -19,7 +19,8 @@ module gz_venue_state #(
   import gz_pkg::symbol_t;
   import gz_pkg::venue_mask_t;
 
-  localparam int HALF_W = TIME_W / 2;
+  localparam int PART_W = TIME_W / 4;
+  localparam int PARTS = 4;
   localparam int LEFT_W = $clog2(NUM_SYMBOLS + 1);
   localparam symbol_t LAST_SYMBOL = symbol_t'(NUM_SYMBOLS - 1);
   localparam logic [LEFT_W-1:0] FULL_SWEEP = LEFT_W'(NUM_SYMBOLS);
@@ -27,7 +28,7 @@ module gz_venue_state #(
 
   localparam int ALIVE_DELAY = gz_pkg::ALIVE_DELAY;
 
-  typedef logic [HALF_W-1:0] half_t;
+  typedef logic [PART_W-1:0] part_t;
 
   // Init walker
   logic init_active;
@@ -41,10 +42,16 @@ module gz_venue_state #(
   stamp_t [NUM_VENUES-1:0] liveness;
 
   // Staleness pipeline
-  half_t [NUM_VENUES-1:0] low_age;
-  logic [NUM_VENUES-1:0] low_borrow;
-  half_t [NUM_VENUES-1:0] high_age;
-  logic [STALE_TIMEOUT_W-1:0] timeout;
+  part_t [NUM_VENUES-1:0][PARTS-1:0] age_part;
+  logic [NUM_VENUES-1:0][PARTS-1:0] age_borrow;
+  part_t timeout_low;
+  part_t timeout_high;
+  logic [PART_W:0] timeout_high_next;
+  logic [NUM_VENUES-1:0] third_borrow;
+  logic [NUM_VENUES-1:0] fourth_borrow;
+  logic [NUM_VENUES-1:0] upper_nonzero;
+  logic [NUM_VENUES-1:0] second_greater;
+  logic [NUM_VENUES-1:0] second_equal;
   logic stale_armed;
   venue_mask_t over;
   venue_mask_t stale;
@@ -98,15 +105,21 @@ module gz_venue_state #(
     end
   end
 
-  // Subtract each half of the age
-  // The registered copy of time_ns is used, because the port arrives late in
-  // the cycle and a 32-bit subtract does not fit behind its input delay.
+  // Subtract the age in 16-bit parts
+  // Each part is subtracted on its own and the borrows between parts are
+  // resolved in the compare stage. A 32-bit subtract does not fit behind the
+  // registered time, which synthesis merges with the ingress stamp and which
+  // therefore has a large fan-out.
   always_ff @(posedge clk) begin
     for (int v = 0; v < NUM_VENUES; v++) begin
-      {low_borrow[v], low_age[v]} <= {1'b0, time_history[0][HALF_W-1:0]} - {1'b0, liveness[v][HALF_W-1:0]};
-      high_age[v] <= time_history[0][TIME_W-1:HALF_W] - liveness[v][TIME_W-1:HALF_W];
+      for (int p = 0; p < PARTS; p++) begin
+        {age_borrow[v][p], age_part[v][p]} <=
+            {1'b0, time_history[0][p*PART_W+:PART_W]} - {1'b0, liveness[v][p*PART_W+:PART_W]};
+      end
     end
-    timeout <= config_bus.active.stale_timeout;
+    timeout_low <= config_bus.active.stale_timeout[PART_W-1:0];
+    timeout_high <= config_bus.active.stale_timeout[STALE_TIMEOUT_W-1:PART_W];
+    timeout_high_next <= {1'b0, config_bus.active.stale_timeout[STALE_TIMEOUT_W-1:PART_W]} + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -118,13 +131,30 @@ module gz_venue_state #(
   end
 
   // Compare the age with the timeout
-  // A nonzero upper half after the borrow means an age of at least 2^32,
-  // which is above any timeout. The borrow is folded into the zero test so
-  // that no subtract sits in front of the compare.
+  // The age is above the timeout when its upper 32 bits are nonzero, or when
+  // its lower 32 bits are above the timeout. The second part of the age is one
+  // less than its stored value when the first part borrowed, so it is then
+  // compared with the timeout's upper half plus one. A stored zero then stands
+  // for 0xFFFF, which only an upper half of 0xFFFF (the carry of the plus one)
+  // does not exceed.
   always_comb begin
-    over = '0;
     for (int v = 0; v < NUM_VENUES; v++) begin
-      over[v] = (high_age[v] != half_t'(low_borrow[v])) || (low_age[v] > half_t'(timeout));
+      third_borrow[v] = age_borrow[v][1] || (age_borrow[v][0] && (age_part[v][1] == '0));
+      fourth_borrow[v] = age_borrow[v][2] || (third_borrow[v] && (age_part[v][2] == '0));
+      upper_nonzero[v] = (age_part[v][2] != part_t'(third_borrow[v])) ||
+          (age_part[v][3] != part_t'(fourth_borrow[v]));
+      if (!age_borrow[v][0]) begin
+        second_greater[v] = (age_part[v][1] > timeout_high);
+        second_equal[v]   = (age_part[v][1] == timeout_high);
+      end else if (age_part[v][1] == '0) begin
+        second_greater[v] = !timeout_high_next[PART_W];
+        second_equal[v]   = timeout_high_next[PART_W];
+      end else begin
+        second_greater[v] = ({1'b0, age_part[v][1]} > timeout_high_next);
+        second_equal[v]   = ({1'b0, age_part[v][1]} == timeout_high_next);
+      end
+      over[v] = upper_nonzero[v] || second_greater[v] ||
+          (second_equal[v] && (age_part[v][0] > timeout_low));
     end
   end
 
