@@ -448,9 +448,10 @@ An address that is not in the tables below returns SLVERR. A read then returns
 zero and a write has no effect. A write to a read-only register also returns
 SLVERR and has no effect.
 
-A read returns the register's value in the cycle the read address is accepted,
-before any change made in that cycle. A counter event, a status change or an
-update of a write-one-to-clear register in that cycle shows in the next read.
+A read returns the register's value at the end of the cycle in which the read
+address is accepted, so a change made in that cycle is included. A counter
+event, a status change or an update of a write-one-to-clear register in a later
+cycle shows in the next read.
 
 Registers
 ~~~~~~~~~
@@ -533,7 +534,7 @@ COUNTER_CLEAR and a counter event, same cycle   the clear wins; the event is not
 COMMIT and a shadow write                       cannot meet, because writes are taken one at a time;
                                                 a commit copies every shadow write accepted before it
 Read and write offered in the same cycle        the write is accepted first
-Read of a register that changes in that cycle   returns the value before the change
+Read of a register that changes in that cycle   returns the value after the change
 HALT change during a sweep                      the effective mask changes, so the sweep restarts
                                                 from its current symbol
 Commit during a sweep                           the sweep restarts from its current symbol

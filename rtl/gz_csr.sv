@@ -232,6 +232,8 @@ module gz_csr #(
 
   // Read decode
   decoded_t read_decoded;
+  logic read_pending;
+  logic [AXIL_ADDR_W-1:0] read_address;
   config_t read_set;
   data_t read_value;
   logic read_error;
@@ -283,8 +285,25 @@ module gz_csr #(
 
   // Accept a read only when no write is being taken or applied, so a read
   // offered with a write sees the write.
-  assign read_accept = rst_n && s_axil_arvalid && !rvalid && !write_accept && !write_busy;
+  assign read_accept = rst_n && s_axil_arvalid && !rvalid && !read_pending && !write_accept && !write_busy;
   assign s_axil_arready = read_accept;
+
+  // Register the read address
+  // The port arrives late in the cycle, so the decode and the wide read
+  // select run in the cycle after the accept.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending <= 1'b0;
+    end else begin
+      read_pending <= read_accept;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_accept) begin
+      read_address <= s_axil_araddr;
+    end
+  end
 
   // Hold the accepted write for one cycle
   always_ff @(posedge clk) begin
@@ -553,7 +572,7 @@ module gz_csr #(
   );
 
   // Decode the read address
-  assign read_decoded = decode(s_axil_araddr);
+  assign read_decoded = decode(read_address);
   assign read_set = read_decoded.active_set ? active : shadow;
   assign counter_high_word = read_decoded.word[0] && (read_decoded.word < 3'd6);
   assign counter_low_word = !read_decoded.word[0] && (read_decoded.word < 3'd6);
@@ -601,7 +620,7 @@ module gz_csr #(
       counter_capture <= '0;
       sequence_capture <= '0;
     end else begin
-      if (read_accept) begin
+      if (read_pending) begin
         rvalid <= 1'b1;
         rresp  <= read_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
         rdata  <= read_value;

@@ -123,7 +123,7 @@ module gz_csr_chk #(
 
   a_read_response :
   assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready && s_axil_arvalid
-                   |=> s_axil_rvalid)
+                   |=> ##1 s_axil_rvalid)
   else begin
     failures++;
     $error("read data did not follow the read");
@@ -133,7 +133,7 @@ module gz_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       s_axil_rvalid
   ) |-> $past(
-      s_axil_arready
+      s_axil_arready, 2
   ))
   else begin
     failures++;
