@@ -539,13 +539,15 @@ def stale_lockout(case):
 
 # Isolation
 
-def isolation(case, loaded):
+ISOLATION_START = 66_000
+
+def isolation(case, loaded, start=300):
     share = {v: 8 for v in range(1, gz.NUM_VENUES)}
     share[0] = 104
     case.configure(0, share=share)
     # Seed the conforming load apart from --seed, because the loaded and baseline runs must offer the same arrivals
     rng = random.Random("isolation")
-    start, stop = 300, 20_300
+    stop = start + 20_000
     for venue in range(1, gz.NUM_VENUES):
         cycles = bucket_arrivals(rng, start, stop, 0.4 / 15, share=8)
         for k, cycle in enumerate(cycles):
@@ -561,14 +563,16 @@ def isolation(case, loaded):
 
 @case(BOTH, "rules")
 def isolation_loaded(case):
-    isolation(case, True)
-    case.checks.append("ISOLATION 0 48 0.59 %d %d" % (300, 20_300))
+    # Offer the load once the sweep of the configuring commit has ended, because
+    # the requirement's load has no sweep; isolation_during_sweep covers one.
+    isolation(case, True, ISOLATION_START)
+    case.checks.append("ISOLATION 0 48 0.59 %d %d" % (ISOLATION_START, ISOLATION_START + 20_000))
     case.baseline = "isolation_baseline"
 
 
 @case(BOTH, "rules")
 def isolation_baseline(case):
-    isolation(case, False)
+    isolation(case, False, ISOLATION_START)
     case.checks.append("NODROP")
 
 
