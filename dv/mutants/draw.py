@@ -44,7 +44,11 @@ CONTROL = re.compile(
     r"valid|ready|take|pop|push|credit|pending|count|full|empty|state|commit|"
     r"enable|grant|release|active|busy|pointer|head|tail|free|stall|slot|sweep|init|drop|reset|rst")
 
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|typedef|\.|end\b|begin\b|assert|cover|assume)")
+# Lines that hold no logic of the chip: declarations, loop headers and
+# elaboration checks
+SKIP = re.compile(
+    r"^\s*(//|import|module|endmodule|parameter|localparam|input|output|typedef|\.|end\b|begin\b|"
+    r"assert|cover|assume|for\s*\(|if\s*\(.*\)\s*begin\s*:\s*g_\w*(check|error))")
 
 
 def candidates(unit: str) -> list[dict]:
