@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan of the block was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan, also by
+reading alone, added the R2 cases. Every row below held for the plan as it
+was written, and the fix named in the row is the one the design carries. The
+last column names the test, proof or assertion that exercises the case, and
+what it showed when it was last run.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - An older entry waits in the spill register while a pop frees a
+       reserved slot, and a newer entry of the same venue for the same symbol
+       goes straight to the reserved queue. The newer quote is applied first
+       and the table keeps the older one. Counting a refill as landed when it
+       is issued has the same effect.
+     - serious
+     - New entries take the overflow path while the spill register is
+       occupied, the venue has pool entries or a refill is in flight. A
+       refill reserves its slot when issued and lowers the pool count when it
+       lands.
+     - Ingress unit tests ``spill_waits_newer_arrives`` and ``last_refill_meets_arrival`` with the ingress checker's direct-write assertion; top-level ``pool_fill_running``. Pass.
+   * - DR-2
+     - A flooding venue lives in the pool, and each refill needs the link
+       word read by the one before. A two-cycle macro read limits it to one
+       refill in two cycles, so it cannot reach 59% of slots.
+     - serious
+     - Link array and free list are flops with a one-cycle chase. Tokens are
+       released only for entries already in the reserved queue.
+     - Ingress unit test ``pool_refill_rate`` (one refill a cycle); top-level ``isolation_loaded`` (venue 0 at 0.604 of slots). Pass.
+   * - DR-3
+     - One pending flag per subtree is shared by both trees. A flooding
+       venue always has unreleased entries, so its flag blocks the credit tree
+       and conforming tokens never reach the root. Two sibling venues in
+       different trees can block each other forever.
+     - serious
+     - Each tree has its own registered pending flag per subtree, with
+       credit-tree and spare-tree conditions.
+     - Sequencer checker and the work-conservation proof (``formal/sequencer``); unit test ``isolation``. Pass.
+   * - DR-4
+     - A flooding venue with share 151 carries the stamps of a backlog about
+       450 cycles old, so its credit tokens beat every fresh conforming token
+       and a conforming burst waits about 69 cycles longer than unloaded.
+     - serious
+     - A backlogged venue keys its tokens by the later of the stamp and the
+       current time (see R2-1 for the time used).
+     - Sequencer unit test ``isolation``; top-level ``isolation_loaded`` against ``isolation_baseline``. Pass.
+   * - DR-5
+     - Sweep slots earned credit, so credits exceeded the live slots under a
+       sweep at full load, and conforming queues grew until they dropped.
+     - serious
+     - Refused commits above the share limit. R2-2 later showed that
+       earning only in live slots is not enough and replaced this fix.
+     - Replaced by R2-2, see there.
+   * - DR-6
+     - A venue replaces its own bid while nothing else is in flight. The
+       merge took every column from forwarding or the RAM, so the row kept
+       the old bid and the result was suppressed.
+     - serious
+     - After forwarding, the op's own column is replaced by its new value
+       (empty for a clear, every column for an init).
+     - Table forwarding proof (own column included); table checker; top-level ``replace_own_quote``. Pass.
+   * - DR-7
+     - A dropped beat is followed by a gap-marked entry for a symbol where
+       the venue is not at the top. The result equals the last published one
+       and is suppressed, so the loss never shows on the egress port.
+     - serious
+     - A gap-marked op always publishes with the gap flag.
+     - Top-level ``drop_gap_marker`` and ``pool_fill_running`` (every missing beat is a counted drop, ended by a gap-flagged beat). Pass.
+   * - DR-8
+     - A one-entry pool list is appended while it is refilled, or a spill
+       meets an empty free list in the cycle a refill frees an entry.
+       Read-during-write returns the old word and an entry is lost.
+     - minor
+     - Both cases are bypassed, and a checker asserts that no pool array sees
+       an unbypassed same-word read and write.
+     - Ingress checker (no unbypassed same-word pool access); ingress unit test ``one_entry_list``. Pass.
+   * - DR-9
+     - The nbbo change check compared the locked and crossed flags, which
+       need a dependent compare in the same stage. The montage merge had no
+       stage for its adjacent-price flags.
+     - minor
+     - Flags take no part in the change check. The montage has one
+       run-marking stage, for 33 cycles against 36.
+     - Top-level ``locked_crossed``; montage proof; montage latency 33 cycles in ``latency_isolated_montage``. Pass.
+   * - DR-10
+     - The egress FIFO macro has a two-cycle read, so holding TDATA under
+       backpressure at full rate needs an output register, which the issue
+       credit did not count.
+     - minor
+     - A beat written into an empty FIFO bypasses it into the output
+       register, and the issue credit counts the output register.
+     - Egress FIFO proof and checker; top-level ``flood_backpressure`` and ``throughput_random_20k``. Pass.
+   * - R2-1
+     - A flooding venue's token keyed with the current time passes a node
+       before an older conforming token gets there, waits at the root and is
+       then passed by a younger conforming token, so the quote stamped 99 is
+       applied before the one stamped 98.
+     - serious
+     - Backlogged tokens are keyed with the time input delayed by the fixed
+       ingress latency, which is the stamp of a beat releasable in that
+       cycle.
+     - Sequencer unit test ``flood_key``; top-level ``pool_flood_pairs``. Pass.
+   * - R2-2
+     - Under the isolation load with shares adding up to 256, a sweep of
+       65,536 cycles earns conforming venues too little credit, and they lose
+       about 1,700 quotes to the flood.
+     - serious
+     - Credit is earned in sweep slots too, and commits with shares above 224
+       are refused, so the shares fit seven slots in eight.
+     - Sequencer unit test ``sweep_credit``; top-level ``isolation_during_sweep`` (no conforming drop) and ``refused_commit``. Pass.
+   * - R2-3
+     - With a full pool, a refill reads an entry and frees it in the same
+       cycle, and the free-list bypass hands it to a spill that writes the
+       word during the read. The behavioral RAM returned old data, so no
+       simulation showed it.
+     - serious
+     - A freed entry reaches the free list and its bypass only in the cycle
+       after its data read. The RAM model corrupts a same-address read and
+       write, so any dependence fails in simulation.
+     - Ingress unit test ``collision_full_pool`` and the RAM collision assertion; top-level ``pool_fill_running``. Pass.
+   * - R2-4
+     - A venue whose feed handler restarts its numbering is rejected for
+       every record until reset, while staleness, driven by accepted beats,
+       keeps its frozen quotes eligible.
+     - serious
+     - A per-venue RESYNC request lets the next record set the expected
+       number, and only valid records refresh liveness.
+     - Ingress unit test ``resync``; top-level ``resync_restart`` and ``stale_lockout``. Pass.
+   * - R2-5
+     - In the montage, an ineligible venue sorted next to an eligible one at
+       the same price is merged into its level, because run marking looks
+       only at prices.
+     - serious
+     - An eligible bit travels through the sorter, runs break where it
+       changes, and ineligible runs are dropped in compaction.
+     - Montage proof at 4 venues; top-level ``montage_halted_same_price``. Pass.
+   * - R2-6
+     - A lock entry expires when its write reaches the RAM, but an op that
+       read the old row in the write cycle merges later and misses the
+       write. The publisher's window has the same hole, so a result can be
+       wrongly suppressed.
+     - serious
+     - Lock entries live until every op whose read was issued up to the
+       write cycle has passed the merge stage, and the same holds for the
+       publisher's change check.
+     - Table forwarding proof; publisher proof and checker; top-level ``undo_within_pipeline`` and ``same_symbol_alignments``. Pass.
+   * - R3-1
+     - The sequencer gained a second way for a lone head to pass a pending
+       sibling: each subtree keeps the oldest key that can still enter it,
+       loaded while it is empty. Reviewed alone, this rule held, but the case
+       showed that the last entry refilled from the pool is released after
+       its venue's overflow path has emptied, so it was keyed with its old
+       stamp and issued after a younger conforming entry.
+     - serious
+     - A refilled entry keeps its venue backlogged until it is released, so
+       it is keyed late. The specification ties the order guarantee to
+       entries accepted while the venue conforms.
+     - Ingress unit tests ``last_refilled_held`` and ``last_refilled_back_to_back``; ingress checker assertion that a refilled entry is always released backlogged. Pass.
