@@ -118,6 +118,10 @@ class Case:
         self.read(cycle, gz.REG_STATUS)
         return cycle
 
+    def jump(self, cycle, delta):
+        self.timeline.jumps.append((cycle, delta))
+        self.events.append(gz.Event("JUMP", cycle, (delta,)))
+
     def read_status_every(self, start, stop, period):
         for cycle in range(start, stop, period):
             self.read(cycle, gz.REG_STATUS)
@@ -535,6 +539,36 @@ def stale_lockout(case):
     case.read_status_every(1000, 6000, 250)
     case.configure(9100, stale_timeout=0)
     case.read_counters(9300)
+
+
+@case(NBBO, "rules")
+def commit_pending_clears(case):
+    # Commit the idle block first; nothing was issued before the copy, so the
+    # bit must already be clear when the read that follows the commit is served
+    case.write(20, gz.REG_COMMIT, 1)
+    case.read(20, gz.REG_STATUS, 0x0, 0x2)
+
+    # Check that COMMIT_PENDING falls once the ops before each commit have left
+    for first in (100, 2000, 4000):
+        case.configure(first, mask=0xFFFF if first != 2000 else 0x7FFF)
+        for k in range(200):
+            case.update(first + 20 + k, k % 16, 100 + k % 7, 10_000 + k, 10, 10_100 + k, 10)
+        case.read(first + 1200, gz.REG_STATUS, 0x0, 0x2)
+
+
+@case(NBBO, "rules")
+def stale_long_age(case):
+    # Age every venue to 0xFFFFF000 ns, so the low half of the age borrows from
+    # a zero second part; that is the one corner of the split age compare that
+    # short ages never reach. Every venue's liveness time is T0 from
+    # initialization, because no record arrives.
+    case.configure(0, stale_timeout=0x1000_0000)
+    case.read(100, gz.REG_STALE, 0x0000, 0xFFFF)
+    jump_cycle = 1000
+    case.jump(jump_cycle, 0xFFFF_F000 - STEP * jump_cycle)
+    for cycle in range(jump_cycle + 20, jump_cycle + 1500, 300):
+        case.read(cycle, gz.REG_STALE, 0xFFFF, 0xFFFF)
+    case.configure(3000, stale_timeout=0)
 
 
 # Isolation

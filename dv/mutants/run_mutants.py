@@ -14,6 +14,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 TABLE = HERE / "mutants.tsv"
 UNITS = HERE / "units.txt"
 WAIVED = HERE / "waived.txt"
+EQUIVALENT = HERE / "equivalent.txt"
 WORK = ROOT / "build" / "mutants"
 COPY = ["rtl", "dv", "tools", "Makefile"]
 RUN_TIMEOUT = 1500
@@ -28,6 +29,51 @@ def read_list(path: pathlib.Path) -> dict[str, str]:
             if words:
                 entries[words[0]] = words[1].strip() if len(words) > 1 else ""
     return entries
+
+
+EQY_TEMPLATE = """[gold]
+read_slang {package} {gold} --top {module}
+prep -top {module}
+
+[gate]
+read_slang {package} {gate} --top {module}_mutant
+prep -top {module}_mutant
+rename {module}_mutant {module}
+
+[strategy sby]
+use sby
+depth 4
+engine smtbmc yices
+"""
+
+
+def prove(row: dict) -> tuple[str, str]:
+    # Prove a mutant equal to the original module with the equivalence checker
+    work = WORK / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    source = ROOT / row["file"]
+    module = source.stem
+    lines = source.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "gone", "line no longer matches the table"
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    mutant = "".join(lines).replace(f"module {module}", f"module {module}_mutant", 1)
+    shutil.copy(ROOT / "rtl" / "gz_pkg.sv", work / "gz_pkg.sv")
+    shutil.copy(source, work / source.name)
+    (work / "mutant.sv").write_text(mutant)
+    (work / "proof.eqy").write_text(EQY_TEMPLATE.format(
+        package="gz_pkg.sv", gold=source.name, gate="mutant.sv", module=module))
+    try:
+        result = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=work, capture_output=True,
+                                text=True, timeout=RUN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return "timeout", "the equivalence proof did not finish"
+    if result.returncode == 0 and "DONE (PASS" in result.stdout:
+        return "equivalent", "proved equal to the original"
+    return "differs", "the equivalence proof failed"
 
 
 def run(row: dict) -> tuple[str, str]:
@@ -75,13 +121,17 @@ def main() -> int:
     parser = argparse.ArgumentParser()
     parser.add_argument("--all", action="store_true", help="run every row, not only enabled units")
     parser.add_argument("--jobs", type=int, default=8)
+    parser.add_argument("--ids", default="", help="rows to run, separated by commas")
     args = parser.parse_args()
 
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     enabled = read_list(UNITS)
     waived = read_list(WAIVED)
+    equivalent = read_list(EQUIVALENT)
     chosen = [row for row in rows if args.all or row["unit"] in enabled]
+    if args.ids:
+        chosen = [row for row in chosen if row["id"] in args.ids.split(",")]
     print(f"mutants: {len(chosen)} of {len(rows)} rows, units {' '.join(sorted(enabled))}", flush=True)
     if not chosen:
         print("mutants: no unit enabled")
@@ -89,9 +139,9 @@ def main() -> int:
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = pool.map(run, chosen)
+        results = pool.map(lambda row: prove(row) if row["id"] in equivalent else run(row), chosen)
         for row, (status, detail) in zip(chosen, results):
-            ok = status == "killed" or (status == "survived" and row["id"] in waived)
+            ok = status in ("killed", "equivalent") or (status == "survived" and row["id"] in waived)
             failed += not ok
             note = f" (waived: {waived[row['id']]})" if row["id"] in waived and status == "survived" else ""
             print(f"{'PASS' if ok else 'FAIL'}  {row['id']} {row['unit']:<20} {status:<9} "
