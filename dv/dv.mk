@@ -1,10 +1,11 @@
-# Top-level test targets
+# Test and coverage targets
 
 TEST_JOBS ?= 8
 TESTS ?=
+COVERAGE_RUNS ?= passed
 test_selection = $(if $(TESTS),--tests "$(TESTS)")
 
-.PHONY: test test-verilator test-slow
+.PHONY: test test-verilator test-slow coverage
 
 test:
 	python3 dv/run_tests.py --simulator sim --jobs $(TEST_JOBS) $(test_selection)
@@ -14,3 +15,7 @@ test-verilator:
 
 test-slow:
 	python3 dv/run_tests.py --simulator sim --jobs $(TEST_JOBS) --list dv/tests_slow.txt $(test_selection)
+
+coverage:
+	python3 dv/run_tests.py --simulator verilator --coverage --coverage-runs $(COVERAGE_RUNS) --jobs $(TEST_JOBS) \
+	  $(test_selection)

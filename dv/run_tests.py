@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run the top-level tests of a test list in parallel and summarize them."""
+"""Run the tests of a test list in parallel, summarize them, and measure coverage on request."""
 
 import argparse
 import concurrent.futures
@@ -11,9 +11,11 @@ import time
 import zlib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
-OUT = os.path.join("build", "tb")
+OUTPUT = {"sim": os.path.join("build", "tb", "sim"), "verilator": os.path.join("build", "vl"),
+          "coverage": os.path.join("build", "vl", "cov")}
 TEST_TIMEOUT = 1800
 BUILD_TIMEOUT = 1800
+BUILD_PARALLEL = 2
 
 
 def read_list(path):
@@ -61,12 +63,37 @@ def make(target, variables, log_path, timeout):
     return result.returncode
 
 
-def build(simulator, build_name):
-    directory = os.path.join(ROOT, OUT, simulator)
+def unit_options(test):
+    """Unit name, file list, top and DUT module of a unit-test line, or None."""
+    if not test["case"].startswith("unit:"):
+        return None
+    unit = test["case"][len("unit:"):]
+    options = dict(word[1:].split("=", 1) for word in test["plusargs"] if word[:5] in ("+TOP=", "+DUT="))
+    top = options.get("TOP", f"tb_gz_{unit}")
+    return {"unit": unit, "files": f"dv/unit/{unit}/{unit}.f", "top": top, "dut": options.get("DUT", f"gz_{unit}"),
+            "model": f"unit_{unit}" + (f"_{top}" if "TOP" in options else "")}
+
+
+def model_of(simulator, test):
+    """Name of the compiled model a test runs on; Poppy compiles unit tests at each run."""
+    unit = unit_options(test)
+    if unit is None:
+        return test["build"]
+    return unit["model"] if simulator == "verilator" else None
+
+
+def build(simulator, out, coverage, model, tests):
+    directory = os.path.join(ROOT, out)
     os.makedirs(directory, exist_ok=True)
-    log_path = os.path.join(directory, f"build_{build_name}.log")
+    log_path = os.path.join(directory, f"build_{model}.log")
+    variables = {"BUILD": tests[0]["build"], "SIM_OUT": out}
+    unit = unit_options(tests[0])
+    if unit is not None:
+        variables.update({"SIM_FILES": unit["files"], "SIM_TOP": unit["top"], "VL_NAME": model, "VL_OPT": "-O0"})
+    if coverage:
+        variables["VL_COVERAGE"] = 1
     started = time.time()
-    code = make(f"{simulator}-build", {"BUILD": build_name, "SIM_OUT": OUT}, log_path, BUILD_TIMEOUT)
+    code = make(f"{simulator}-build", variables, log_path, BUILD_TIMEOUT)
     return code == 0, time.time() - started, log_path
 
 
@@ -77,12 +104,12 @@ def seed_of(test):
     return zlib.crc32(test["name"].encode()) % 1000000 + 1
 
 
-def run_test(simulator, test):
+def run_test(simulator, out, coverage, test):
     name = test["name"]
-    relative = os.path.join(OUT, simulator, "tests", name)
+    relative = os.path.join(out, "tests", name)
     directory = os.path.join(ROOT, relative)
     os.makedirs(directory, exist_ok=True)
-    for stale in ("stim.txt", "expect.txt", "observed.txt", "sim.log", "gen.log", "check.log"):
+    for stale in ("stim.txt", "expect.txt", "observed.txt", "sim.log", "gen.log", "check.log", "coverage.dat"):
         path = os.path.join(directory, stale)
         if os.path.exists(path):
             os.remove(path)
@@ -92,8 +119,8 @@ def run_test(simulator, test):
 
     # Generate the case
     rules = False
-    unit = test["case"][len("unit:"):] if test["case"].startswith("unit:") else ""
-    if test["case"] != "-" and not unit:
+    unit = unit_options(test)
+    if test["case"] != "-" and unit is None:
         generator = os.path.join(ROOT, "dv", "model", "gen.py")
         if not os.path.exists(generator):
             result["reason"] = "case generator missing"
@@ -110,13 +137,14 @@ def run_test(simulator, test):
         plusargs += [f"+STIM={relative}/stim.txt", f"+EXPECT={relative}/expect.txt"]
 
     # Simulate
-    variables = {"BUILD": test["build"], "SEED": seed, "TEST_NAME": name, "TEST_DIR": relative, "SIM_OUT": OUT,
+    variables = {"BUILD": test["build"], "SEED": seed, "TEST_NAME": name, "TEST_DIR": relative, "SIM_OUT": out,
                  "PLUSARGS": " ".join(plusargs)}
-    if unit:
-        options = dict(word[1:].split("=", 1) for word in plusargs if word[:5] in ("+TOP=", "+DUT="))
-        variables.update({"SIM_FILES": f"dv/unit/{unit}/{unit}.f", "SIM_TOP": options.get("TOP", f"tb_gz_{unit}"),
-                          "DUT_MODULE": options.get("DUT", f"gz_{unit}"),
+    if unit is not None:
+        variables.update({"SIM_FILES": unit["files"], "SIM_TOP": unit["top"], "DUT_MODULE": unit["dut"],
+                          "VL_NAME": unit["model"],
                           "PLUSARGS": " ".join(word for word in plusargs if word[:5] not in ("+TOP=", "+DUT="))})
+    if coverage:
+        variables["VL_COVERAGE"] = 1
     log_path = os.path.join(directory, "sim.log")
     started = time.time()
     code = make(f"{simulator}-run", variables, log_path, TEST_TIMEOUT)
@@ -129,14 +157,18 @@ def run_test(simulator, test):
                 key, _, value = item.partition("=")
                 result["figures"][key] = value
     passed_line = re.search(rf"^PASS {re.escape(name)}$", log, re.MULTILINE) is not None
-    if unit:
+    if unit is not None:
         passed_line = re.search(r"^[1-9]\d* passed, 0 failed$", log, re.MULTILINE) is not None
+    # Verilator runs on past failed assertions and exits 0, so its error lines are counted here
+    errors = [line.strip() for line in log.splitlines() if "%Error" in line or "ProcAssertFail" in line]
     if code is None:
         result["reason"] = f"timed out after {TEST_TIMEOUT} s"
         return result
-    if code != 0 or not passed_line:
-        first_error = next((line.strip() for line in log.splitlines() if "ERROR" in line or "Error" in line), "")
-        result["reason"] = f"simulation exit {code}" + (f": {first_error[:120]}" if first_error else "")
+    if code != 0 or not passed_line or errors:
+        first_error = next((line.strip() for line in log.splitlines() if line.startswith(("ERROR", "FAIL"))), "")
+        result["reason"] = f"simulation exit {code}" + ("" if passed_line else ", no pass line") \
+            + (f", {len(errors)} assertion errors ({assertion_summary(log)})" if errors else "") \
+            + (f": {first_error[:120]}" if first_error else "")
         return result
 
     # Check the rules
@@ -153,6 +185,15 @@ def run_test(simulator, test):
             return result
     result["status"] = "PASS"
     return result
+
+
+def assertion_summary(log):
+    """Failed assertions by name, most frequent first."""
+    names = {}
+    for match in re.finditer(r"(?:Assertion failed in|Scope:) \S*?([A-Za-z0-9_]+)(?::|\s|$)", log):
+        names[match.group(1)] = names.get(match.group(1), 0) + 1
+    ranked = sorted(names.items(), key=lambda item: -item[1])
+    return ", ".join(f"{name} x{count}" for name, count in ranked[:4]) + (", ..." if len(ranked) > 4 else "")
 
 
 def figure_text(result):
@@ -175,7 +216,17 @@ def main():
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--tests", default="", help="names to run, separated by spaces or commas")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-point coverage and report it (Verilator only)")
+    parser.add_argument("--waivers", default="dv/coverage_waivers.txt")
+    parser.add_argument("--coverage-runs", choices=("passed", "all"), default="passed",
+                        help="merge the coverage of passed runs only, or of every run that wrote it")
+    parser.add_argument("--out", help="output folder under the repository, instead of the simulator's own")
     args = parser.parse_args()
+    if args.coverage and args.simulator != "verilator":
+        print("coverage is measured with --simulator verilator only")
+        return 1
+    out = os.path.normpath(args.out) if args.out else OUTPUT["coverage" if args.coverage else args.simulator]
 
     list_path = os.path.join(ROOT, args.list)
     if not os.path.exists(list_path):
@@ -194,42 +245,51 @@ def main():
         print(f"no tests selected from {args.list}")
         return 1
 
-    # Compile each build once
-    broken = {}
-    builds = sorted({test["build"] for test in tests})
-    print(f"compiling {' and '.join(builds)} for the {args.simulator} flow", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(builds)) as pool:
-        for build_name, (ok, seconds, log_path) in zip(builds, pool.map(lambda b: build(args.simulator, b), builds)):
-            print(f"  {build_name}: {'ok' if ok else 'FAILED'} in {seconds:.0f} s ({os.path.relpath(log_path, ROOT)})",
-                  flush=True)
-            if not ok:
-                broken[build_name] = os.path.relpath(log_path, ROOT)
-
-    # Run the tests
-    print(f"running {len(tests)} tests on {args.jobs} jobs", flush=True)
+    # Compile each model once, and start its tests as soon as it is built
+    models = {}
+    for test in tests:
+        models.setdefault(model_of(args.simulator, test), []).append(test)
+    names = sorted(name for name in models if name is not None)
+    print(f"compiling {', '.join(names)} for the {args.simulator} flow, running {len(tests)} tests on {args.jobs} jobs",
+          flush=True)
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test in tests:
-            if test["build"] in broken:
-                continue
-            futures[pool.submit(run_test, args.simulator, test)] = test
-        for test in tests:
-            if test["build"] in broken:
-                result = {"test": test, "seed": seed_of(test), "figures": {}, "status": "FAIL", "seconds": 0.0,
-                          "reason": f"compile failed, see {broken[test['build']]}"}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=BUILD_PARALLEL) as builder, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runner:
+        pending = {}
+        for name in names:
+            pending[builder.submit(build, args.simulator, out, args.coverage, name, models[name])] = name
+        for test in models.get(None, []):
+            pending[runner.submit(run_test, args.simulator, out, args.coverage, test)] = None
+        while pending:
+            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                name = pending.pop(future)
+                if isinstance(name, str):
+                    ok, seconds, log_path = future.result()
+                    log_path = os.path.relpath(log_path, ROOT)
+                    print(f"built {name}: {'ok' if ok else 'FAILED'} in {seconds:.0f} s ({log_path})", flush=True)
+                    for test in models[name]:
+                        if ok:
+                            pending[runner.submit(run_test, args.simulator, out, args.coverage, test)] = None
+                        else:
+                            results.append({"test": test, "seed": seed_of(test), "figures": {}, "status": "FAIL",
+                                            "seconds": 0.0, "reason": f"compile failed, see {log_path}"})
+                            print(f"FAIL  {test['name']:<34} {test['build']:<8} compile failed", flush=True)
+                    continue
+                result = future.result()
                 results.append(result)
-                print(f"FAIL  {test['name']:<34} {test['build']:<8} {result['reason']}", flush=True)
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
-            results.append(result)
-            test = result["test"]
-            tag = result["status"] + (" (known issue)" if test["name"] in known else "")
-            detail = result["reason"] if result["status"] != "PASS" else figure_text(result)
-            print(f"{tag:<5} {test['name']:<34} {test['build']:<8} seed={result['seed']:<8} "
-                  f"{result['seconds']:6.1f} s  {detail}", flush=True)
+                test = result["test"]
+                tag = result["status"] + (" (known issue)" if test["name"] in known else "")
+                detail = result["reason"] if result["status"] != "PASS" else figure_text(result)
+                print(f"{tag:<5} {test['name']:<34} {test['build']:<8} seed={result['seed']:<8} "
+                      f"{result['seconds']:6.1f} s  {detail}", flush=True)
 
     # Summary
+    order = {test["name"]: index for index, test in enumerate(tests)}
+    results.sort(key=lambda result: order[result["test"]["name"]])
+    with open(os.path.join(ROOT, out, "results.txt"), "w") as handle:
+        for result in results:
+            handle.write(f"{result['test']['name']} {result['status']} {result['reason']}\n")
     counted = [result for result in results if result["test"]["name"] not in known]
     passed = sum(result["status"] == "PASS" for result in counted)
     failed = len(counted) - passed
@@ -240,8 +300,53 @@ def main():
     for name in sorted(set(known) - {result["test"]["name"] for result in results}):
         if name not in {test["name"] for test in read_list(list_path)}:
             print(f"known_failures names {name}, which is not in {args.list}")
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    print(f"{passed} passed, {failed} failed (results in {os.path.join(out, 'results.txt')})")
+
+    # Coverage of every run that wrote it
+    covered = True
+    if args.coverage:
+        covered = report_coverage(out, results, args.waivers, args.coverage_runs == "all")
+    return 1 if failed or not covered else 0
+
+
+def report_coverage(out, results, waivers, failed_runs):
+    """Merge the runs' coverage and report it. Every run that wrote data adds its
+    points, so that a file that only failed runs reached still counts against the
+    total, but only counted runs add hits."""
+    written = []
+    counted = []
+    for result in results:
+        path = os.path.join(out, "tests", result["test"]["name"], "coverage.dat")
+        if os.path.exists(os.path.join(ROOT, path)):
+            written.append(path)
+            if result["status"] == "PASS" or failed_runs:
+                counted.append(path)
+        elif result["status"] == "PASS":
+            print(f"coverage: {result['test']['name']} passed but wrote no coverage data")
+            return False
+    silent = sorted({model_of("verilator", result["test"]) for result in results}
+                    - {model_of("verilator", result["test"]) for result in results
+                       if os.path.exists(os.path.join(ROOT, out, "tests", result["test"]["name"], "coverage.dat"))})
+    if silent:
+        print(f"coverage: no run of {', '.join(silent)} wrote coverage data, so its points are unknown")
+        return False
+    print(f"coverage: points from {len(written)} runs, hits from {len(counted)} "
+          + ("runs" if failed_runs else "passed runs"), flush=True)
+    if not counted:
+        print("coverage: no run to count")
+        return False
+    for name, files in (("points", written), ("merged", counted)):
+        merged = os.path.join(out, f"{name}.dat")
+        log_path = os.path.join(ROOT, out, f"{name}.log")
+        code = make("verilator-coverage-merge", {"SIM_OUT": out, "COVERAGE_FILES": " ".join(files),
+                                                 "COVERAGE_MERGED": merged}, log_path, BUILD_TIMEOUT)
+        if code != 0:
+            print(f"coverage: merge failed, see {os.path.relpath(log_path, ROOT)}")
+            return False
+    command = [sys.executable, os.path.join(ROOT, "dv", "coverage_report.py"),
+               "--points", os.path.join(out, "points.dat"), "--data", os.path.join(out, "merged.dat"),
+               "--waivers", waivers, "--files", "rtl/gz.f", "--out", os.path.join(out, "coverage.txt")]
+    return subprocess.run(command, cwd=ROOT).returncode == 0
 
 
 if __name__ == "__main__":

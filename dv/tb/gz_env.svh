@@ -44,6 +44,7 @@ class gz_env;
   int watchdog_cycles = 300000;
   bit expect_watchdog;
   int latency_limit = -1;
+  int settle_limit = 140000;
 
   // Egress and venue records for directed tests
   int valid_since = -1;
@@ -138,8 +139,9 @@ class gz_env;
   endfunction
 
   function void finish_access(gz_axil_op op);
+    int address_cycle = cycle - int'(op.done_absolute - op.address_absolute);
     if (op.is_write) trace.write_done(cycle, op.address, op.data, op.resp);
-    else trace.read_done(cycle, op.address, op.read_data, op.resp);
+    else trace.read_done(cycle, op.address, op.read_data, op.resp, address_cycle);
     if (op.resp != op.expected_resp) begin
       tb_error($sformatf("%s answered %s, expected %s", op.describe(), resp_name(op.resp),
                          resp_name(op.expected_resp)));
@@ -214,7 +216,7 @@ class gz_env;
       tb_info($sformatf("cycle %0d, %0d beats out, %0d venue beats waiting", absolute_cycle, beat_count, venue.queued()));
 
     // Watchdog
-    if (stim_mode ? (initialized && segment == stim.segments - 1 && cycle > stim.end_cycle + 100000)
+    if (stim_mode ? (initialized && segment == stim.segments - 1 && cycle > stim.end_cycle + 100000 + settle_limit)
                   : absolute_cycle > watchdog_cycles)
       watchdog_fired();
   endfunction
@@ -271,17 +273,12 @@ class gz_env;
 
   // Stimulus file test
   task run_stim();
-    int quiet;
     while (!ended) step();
     while (!axil.idle()) step();
     egress.set_fixed(1'b1);
-    quiet = 0;
-    while (quiet < 200) begin
-      longint count_before = beat_count;
-      step();
-      if (beat_count != count_before || vif.egress_tvalid) quiet = 0;
-      else quiet++;
-    end
+    wait_quiet(200);
+    wait_settled();
+    wait_quiet(200);
     foreach (stim.reg_checks[index]) begin
       gz_axil_op op = new();
       op.is_write = 1'b0;
@@ -295,6 +292,38 @@ class gz_env;
       wait_access(op);
     end
     finish_test();
+  endtask
+
+  // Wait until no beat has left for a number of cycles
+  task wait_quiet(int cycles);
+    int quiet = 0;
+    while (quiet < cycles) begin
+      longint count_before = beat_count;
+      step();
+      if (beat_count != count_before || vif.egress_tvalid) quiet = 0;
+      else quiet++;
+    end
+  endtask
+
+  // Poll STATUS until the last commit has drained and the sweep has ended.
+  // The limit allows two full sweeps at one slot in eight, because a venue
+  // that turns stale during the wait starts the sweep again.
+  task wait_settled();
+    longint started = absolute_cycle;
+    bit [31:0] status;
+    forever begin
+      read(REG_STATUS, status);
+      if (!status[STATUS_COMMIT_PENDING] && !status[STATUS_SWEEP_ACTIVE]) begin
+        tb_info($sformatf("STATUS showed no commit pending and no sweep after %0d cycles", absolute_cycle - started));
+        return;
+      end
+      if (absolute_cycle - started > settle_limit) begin
+        tb_error($sformatf("STATUS is %0h after %0d cycles, COMMIT_PENDING or SWEEP_ACTIVE never cleared", status,
+                           settle_limit));
+        return;
+      end
+      step(100);
+    end
   endtask
 
   // Directed test helpers

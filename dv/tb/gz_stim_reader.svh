@@ -47,6 +47,23 @@ class gz_stim_reader;
     return token.len() > 0 && token.getc(0) != "#";
   endfunction
 
+  // Split a line into words. Lines with optional words are split here,
+  // because Verilator's $sscanf returns EOF when a line has fewer words than
+  // the format, even after matching some of them.
+  function void split_words(string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int index = 0; index <= line.len(); index++) begin
+      byte character = index < line.len() ? line.getc(index) : " ";
+      if (character == " " || character == "\t" || character == "\n" || character == "\r") begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(character)};
+      end
+    end
+  endfunction
+
   function bit load_stim(string path, gz_venue_bfm venue_bfm, gz_axil_bfm axil_bfm);
     int fd;
     string line;
@@ -109,17 +126,20 @@ class gz_stim_reader;
         beat_count++;
       end else if (keyword == "WRITE" || keyword == "READ") begin
         gz_axil_op op;
+        string words[$];
         string address_text;
         string data_text;
         string token4;
         string token5;
-        token4 = "";
-        token5 = "";
-        count = $sscanf(line, "%s %d %s %s %s %s", keyword, cycle, address_text, data_text, token4, token5);
-        if (count < 4) begin
+        split_words(line, words);
+        if (words.size() < 4) begin
           fail($sformatf("bad %s line", keyword));
           continue;
         end
+        address_text = words[2];
+        data_text = words[3];
+        token4 = words.size() > 4 ? words[4] : "";
+        token5 = words.size() > 5 ? words[5] : "";
         op = new();
         op.is_write = keyword == "WRITE";
         op.segment = segments - 1;
@@ -231,15 +251,18 @@ class gz_stim_reader;
         expected_beats.push_back(beat);
       end else if (keyword == "REG") begin
         reg_check_t check;
+        string words[$];
         string address_text;
         string expected_text;
         string mask_text;
-        mask_text = "";
-        count = $sscanf(line, "%s %s %s %s", keyword, address_text, expected_text, mask_text);
-        if (count < 3) begin
+        split_words(line, words);
+        if (words.size() < 3) begin
           fail("bad REG line");
           continue;
         end
+        address_text = words[1];
+        expected_text = words[2];
+        mask_text = words.size() > 3 ? words[3] : "";
         check.address = 12'(address_text.atohex());
         check.expected = expected_text.atohex();
         check.mask = optional_token(mask_text) ? mask_text.atohex() : 32'hFFFF_FFFF;

@@ -29,7 +29,8 @@ class gz_trace_writer;
     if (fd != 0) $fdisplay(fd, "WDONE %0d %h %h %s", cycle, address, data, resp_name(resp));
   endfunction
 
-  function void read_done(int cycle, bit [11:0] address, bit [31:0] data, bit [1:0] resp);
-    if (fd != 0) $fdisplay(fd, "RDONE %0d %h %h %s", cycle, address, data, resp_name(resp));
+  // The read value belongs to the cycle its address was accepted, written last
+  function void read_done(int cycle, bit [11:0] address, bit [31:0] data, bit [1:0] resp, int address_cycle);
+    if (fd != 0) $fdisplay(fd, "RDONE %0d %h %h %s %0d", cycle, address, data, resp_name(resp), address_cycle);
   endfunction
 endclass
