@@ -105,11 +105,36 @@ def seed_of(test):
 
 
 def run_test(simulator, out, coverage, test):
+    # Mark the run finished, so a test that compares with it as a baseline can go on
+    directory = os.path.join(ROOT, out, "tests", test["name"])
+    try:
+        return run_test_body(simulator, out, coverage, test)
+    finally:
+        with open(os.path.join(directory, "finished"), "w") as handle:
+            handle.write("finished\n")
+
+
+def wait_for_baseline(directory):
+    # Wait for the baseline run named in expect.txt to finish
+    with open(os.path.join(directory, "expect.txt")) as handle:
+        names = [line.split()[1] for line in handle if line.startswith("BASELINE ")]
+    for name in names:
+        marker = os.path.join(directory, name, "finished")
+        deadline = time.time() + TEST_TIMEOUT
+        while not os.path.exists(marker):
+            if time.time() > deadline:
+                return f"baseline run {name} did not finish"
+            time.sleep(2)
+    return ""
+
+
+def run_test_body(simulator, out, coverage, test):
     name = test["name"]
     relative = os.path.join(out, "tests", name)
     directory = os.path.join(ROOT, relative)
     os.makedirs(directory, exist_ok=True)
-    for stale in ("stim.txt", "expect.txt", "observed.txt", "sim.log", "gen.log", "check.log", "coverage.dat"):
+    for stale in ("stim.txt", "expect.txt", "observed.txt", "sim.log", "gen.log", "check.log", "coverage.dat",
+                  "finished"):
         path = os.path.join(directory, stale)
         if os.path.exists(path):
             os.remove(path)
@@ -176,6 +201,10 @@ def run_test(simulator, out, coverage, test):
         checker = os.path.join(ROOT, "dv", "model", "check.py")
         if not os.path.exists(checker):
             result["reason"] = "rules checker missing"
+            return result
+        waited = wait_for_baseline(directory)
+        if waited:
+            result["reason"] = waited
             return result
         with open(os.path.join(directory, "check.log"), "w") as log:
             code = subprocess.run([sys.executable, checker, relative], cwd=ROOT, stdout=log,
@@ -244,6 +273,9 @@ def main():
     if not tests:
         print(f"no tests selected from {args.list}")
         return 1
+
+    # Start baselines first, because other runs wait for them
+    tests.sort(key=lambda test: "baseline" not in test["name"])
 
     # Compile each model once, and start its tests as soon as it is built
     models = {}
