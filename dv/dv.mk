@@ -5,16 +5,13 @@ TESTS ?=
 COVERAGE_RUNS ?= passed
 test_selection = $(if $(TESTS),--tests "$(TESTS)")
 
-.PHONY: test test-verilator test-slow coverage
+.PHONY: test test-verilator coverage
 
 test:
 	python3 dv/run_tests.py --simulator sim --jobs $(TEST_JOBS) $(test_selection)
 
 test-verilator:
 	python3 dv/run_tests.py --simulator verilator --jobs $(TEST_JOBS) $(test_selection)
-
-test-slow:
-	python3 dv/run_tests.py --simulator sim --jobs $(TEST_JOBS) --list dv/tests_slow.txt $(test_selection)
 
 coverage:
 	python3 dv/run_tests.py --simulator verilator --coverage --coverage-runs $(COVERAGE_RUNS) --jobs $(TEST_JOBS) \
