@@ -54,11 +54,7 @@ module gz_csr #(
   import gz_pkg::venue_mask_t;
   import gz_pkg::rank_t;
   import gz_pkg::tie_rule_e;
-  import gz_pkg::TIE_SIZE_TIME_RANK;
-  import gz_pkg::RESET_VENUE_MASK;
   import gz_pkg::RESET_SHARE;
-  import gz_pkg::RESET_CREDIT_MAX;
-  import gz_pkg::RESET_POOL_LIMIT;
   import gz_pkg::ADDR_ID;
   import gz_pkg::ADDR_BUILD;
   import gz_pkg::ADDR_COMMIT;
@@ -400,15 +396,7 @@ module gz_csr #(
   // Update the shadow set
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      shadow.venue_mask <= RESET_VENUE_MASK;
-      shadow.tie_rule <= TIE_SIZE_TIME_RANK;
-      shadow.stale_timeout <= '0;
-      for (int v = 0; v < NUM_VENUES; v++) begin
-        shadow.rank[v] <= rank_t'(v);
-        shadow.share[v] <= SHARE_W'(RESET_SHARE);
-        shadow.credit_max[v] <= CREDIT_MAX_W'(RESET_CREDIT_MAX);
-        shadow.pool_limit[v] <= POOL_LIMIT_W'(RESET_POOL_LIMIT);
-      end
+      shadow <= gz_pkg::reset_config();
     end else if (write_go && !write_decoded.active_set) begin
       if (write_decoded.name == REG_VENUE_MASK) begin
         shadow.venue_mask <= venue_mask_t'(write_merged);
@@ -477,15 +465,7 @@ module gz_csr #(
   // Copy the shadow set on commit
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active.venue_mask <= RESET_VENUE_MASK;
-      active.tie_rule <= TIE_SIZE_TIME_RANK;
-      active.stale_timeout <= '0;
-      for (int v = 0; v < NUM_VENUES; v++) begin
-        active.rank[v] <= rank_t'(v);
-        active.share[v] <= SHARE_W'(RESET_SHARE);
-        active.credit_max[v] <= CREDIT_MAX_W'(RESET_CREDIT_MAX);
-        active.pool_limit[v] <= POOL_LIMIT_W'(RESET_POOL_LIMIT);
-      end
+      active <= gz_pkg::reset_config();
       epoch <= '0;
       commit_pulse <= 1'b0;
     end else begin

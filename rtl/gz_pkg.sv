@@ -249,6 +249,21 @@ package gz_pkg;
   localparam int RESET_CREDIT_MAX = 8;
   localparam int RESET_POOL_LIMIT = 32;
 
+  // Reset value of a configuration set
+  function automatic config_t reset_config();
+    config_t value;
+    value.venue_mask = RESET_VENUE_MASK;
+    value.tie_rule = TIE_SIZE_TIME_RANK;
+    value.stale_timeout = '0;
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      value.rank[v] = rank_t'(v);
+      value.share[v] = SHARE_W'(RESET_SHARE);
+      value.credit_max[v] = CREDIT_MAX_W'(RESET_CREDIT_MAX);
+      value.pool_limit[v] = POOL_LIMIT_W'(RESET_POOL_LIMIT);
+    end
+    return value;
+  endfunction
+
   // Register map, byte addresses
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ID = 12'h000;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_BUILD = 12'h004;
