@@ -47,6 +47,15 @@ engine smtbmc yices
 """
 
 
+def locate(lines: list[str], row: dict) -> int:
+    # Find the row's line, following it when edits above have moved it
+    number = int(row["line"]) - 1
+    if number < len(lines) and lines[number].strip() == row["old"]:
+        return number
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    return matches[0] if len(matches) == 1 else -1
+
+
 def prove(row: dict) -> tuple[str, str]:
     # Prove a mutant equal to the original module with the equivalence checker
     work = WORK / row["id"]
@@ -55,8 +64,8 @@ def prove(row: dict) -> tuple[str, str]:
     source = ROOT / row["file"]
     module = source.stem
     lines = source.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = locate(lines, row)
+    if number < 0:
         return "gone", "line no longer matches the table"
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
@@ -89,8 +98,8 @@ def run(row: dict) -> tuple[str, str]:
             shutil.copy(source, tree / name)
     target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = locate(lines, row)
+    if number < 0:
         return "gone", "line no longer matches the table"
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
