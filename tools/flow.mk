@@ -9,3 +9,10 @@ elab:
 	  $(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_LIST) \
 	    -G BUILD=$$( [ $$build = montage ] && echo 1 || echo 0 ) || exit 1; \
 	done
+
+# Check that every tool of the flow is installed
+tools-check:
+	@for tool in verilator slang $(GATESYN) poppy sby yosys eqy; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@echo "tools-check: every tool found"
