@@ -75,7 +75,7 @@ def unit_options(test):
 
 
 def model_of(simulator, test):
-    """Name of the compiled model a test runs on; Poppy compiles unit tests at each run."""
+    """Name of the compiled model a test runs on; the simulator compiles unit tests at each run."""
     unit = unit_options(test)
     if unit is None:
         return test["build"]
