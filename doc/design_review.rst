@@ -170,3 +170,16 @@ Findings
        it is keyed late. The specification ties the order guarantee to
        entries accepted while the venue conforms.
      - Ingress unit tests ``last_refilled_held`` and ``last_refilled_back_to_back``; ingress checker assertion that a refilled entry is always released backlogged. Pass.
+   * - R4-1
+     - Found by reading the RTL. With the egress port held, ten beats of
+       epoch 0 wait in the block when COMMIT is written. The sweep that the
+       commit starts issues ops whose results are unchanged, and each returns
+       its credit at once. The control block counted those returns against
+       the older ops, so COMMIT_PENDING cleared while the ten old beats were
+       still queued.
+     - serious
+     - The publisher reports each checked op, each published beat and each
+       beat leaving the port. The control block counts the older ops until
+       they pass the change check and the older beats until they leave, both
+       in issue order.
+     - Top-level ``commit_pending_held`` and ``commit_pending_clears``. Pass.

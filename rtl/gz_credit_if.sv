@@ -5,13 +5,31 @@ interface gz_credit_if;
 
   // Issue side
   logic issue;
-  logic [$clog2(EGRESS_DEPTH + 2):0] outstanding;
 
   // Publisher side
   logic [1:0] returned;
   logic [SEQ_W-1:0] next_sequence;
 
-  modport sequencer(output issue, output outstanding, input returned);
-  modport publisher(output returned, output next_sequence);
-  modport monitor(input issue, input outstanding, input returned, input next_sequence);
+  // Publisher events, in issue order, for the commit tracking
+  logic checked;
+  logic published;
+  logic departed;
+
+  modport sequencer(output issue, input returned);
+  modport publisher(
+      output returned,
+      output next_sequence,
+      output checked,
+      output published,
+      output departed
+  );
+
+  modport monitor(
+      input issue,
+      input returned,
+      input next_sequence,
+      input checked,
+      input published,
+      input departed
+  );
 endinterface

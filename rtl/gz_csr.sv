@@ -270,9 +270,11 @@ module gz_csr #(
   // Commit pending
   logic commit_pending;
   logic [OLDER_W-1:0] older_ops;
-  logic [OLDER_W-1:0] ops_at_commit;
-  logic [OLDER_W-1:0] issued_at_commit;
-  logic [OLDER_W-1:0] returned_now;
+  logic [OLDER_W-1:0] older_beats;
+  logic [OLDER_W-1:0] unchecked_ops;
+  logic [OLDER_W-1:0] queued_beats;
+  logic old_checked;
+  logic old_departed;
 
   // Accept a write when address and data are both offered
   assign write_accept = rst_n && s_axil_awvalid && s_axil_wvalid && !write_busy && !bvalid;
@@ -488,25 +490,40 @@ module gz_csr #(
     end
   end
 
-  // Count the ops issued before the copy
+  // Count ops between issue and the change check, and beats waiting to leave
+  // A credit return cannot stand for an old op here, because a newer op that
+  // publishes nothing returns its credit before older beats leave the port.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unchecked_ops <= '0;
+      queued_beats  <= '0;
+    end else begin
+      unchecked_ops <= unchecked_ops + OLDER_W'(credit.issue) - OLDER_W'(credit.checked);
+      queued_beats  <= queued_beats + OLDER_W'(credit.published) - OLDER_W'(credit.departed);
+    end
+  end
+
+  // Track the ops and beats older than the latest copy
   // An op issued in the commit cycle is counted as old. The op may already
-  // carry the new set, which only delays the clear by one op.
-  assign issued_at_commit = OLDER_W'(credit.outstanding) + OLDER_W'(credit.issue);
-  assign returned_now = OLDER_W'(credit.returned);
-  assign ops_at_commit = (issued_at_commit > returned_now) ? issued_at_commit - returned_now : '0;
+  // carry the new set, which only delays the clear by one op. Ops reach the
+  // check and beats leave the port in issue order, so the first events after
+  // the copy belong to the older ops.
+  assign old_checked = credit.checked && (older_ops != '0);
+  assign old_departed = credit.departed && (older_beats != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_pending <= 1'b0;
       older_ops <= '0;
+      older_beats <= '0;
     end else if (commit_accept) begin
       commit_pending <= 1'b1;
-      older_ops <= ops_at_commit;
+      older_ops <= unchecked_ops + OLDER_W'(credit.issue) - OLDER_W'(credit.checked);
+      older_beats <= queued_beats + OLDER_W'(credit.published) - OLDER_W'(credit.departed);
     end else if (commit_pending) begin
-      if (older_ops > returned_now) begin
-        older_ops <= older_ops - returned_now;
-      end else begin
-        older_ops <= '0;
+      older_ops <= older_ops - OLDER_W'(old_checked);
+      older_beats <= older_beats + OLDER_W'(old_checked && credit.published) - OLDER_W'(old_departed);
+      if ((older_ops == '0) && (older_beats == '0)) begin
         commit_pending <= 1'b0;
       end
     end

@@ -23,7 +23,6 @@ module gz_issue #(
 
     // Egress credit
     output logic                     issue,
-    output logic [OUTSTANDING_W-1:0] outstanding,
     input  logic [              1:0] returned,
 
     // Tree roots
@@ -49,6 +48,8 @@ module gz_issue #(
     output gz_pkg::op_t op
 );
 
+
+  logic [OUTSTANDING_W-1:0] outstanding;
   import gz_pkg::SWEEP_PERIOD;
   import gz_pkg::op_kind_e;
   import gz_pkg::OP_INIT;

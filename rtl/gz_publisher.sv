@@ -366,6 +366,27 @@ module gz_publisher #(
   end
 
   assign credit.returned = returned;
+
+  // Report each checked op, its beat and each beat leaving the port
+  logic checked;
+  logic published;
+  logic departed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      checked   <= 1'b0;
+      published <= 1'b0;
+      departed  <= 1'b0;
+    end else begin
+      checked   <= check_valid && !check_init;
+      published <= check_publish;
+      departed  <= egress_tvalid && egress_tready;
+    end
+  end
+
+  assign credit.checked = checked;
+  assign credit.published = published;
+  assign credit.departed = departed;
   assign credit.next_sequence = sequence_counter;
 
 endmodule

@@ -23,7 +23,6 @@ module gz_sequencer #(
   import gz_pkg::RELEASE_DELAY;
 
   localparam int TREE_LEVELS = $clog2(NUM_VENUES);
-  localparam int OUTSTANDING_W = $clog2(gz_pkg::EGRESS_DEPTH + 2) + 1;
 
   stamp_t time_delay[RELEASE_DELAY];
   stamp_t release_time;
@@ -59,7 +58,6 @@ module gz_sequencer #(
   logic grant;
   venue_t grant_venue;
   logic issue;
-  logic [OUTSTANDING_W-1:0] outstanding;
   logic [1:0] returned;
 
   logic head_valid;
@@ -184,7 +182,6 @@ module gz_sequencer #(
       .sweep_symbol(walk.sweep_symbol),
       .sweep_take(walk.sweep_take),
       .issue(issue),
-      .outstanding(outstanding),
       .returned(returned),
       .credit_root_valid(credit_root_valid),
       .credit_root_venue(credit_root_token.venue),
@@ -205,7 +202,6 @@ module gz_sequencer #(
   assign queue.pop_valid = grant;
   assign queue.pop_venue = grant_venue;
   assign credit.issue = issue;
-  assign credit.outstanding = outstanding;
   assign op_out.valid = op_valid;
   assign op_out.op = op;
 

@@ -275,7 +275,7 @@ bind gz_sequencer gz_sequencer_chk #(
     .RESERVED_DEPTH(RESERVED_DEPTH),
     .EGRESS_DEPTH(EGRESS_DEPTH),
     .TREE_LEVELS(TREE_LEVELS),
-    .OUTSTANDING_W(OUTSTANDING_W)
+    .OUTSTANDING_W($clog2(gz_pkg::EGRESS_DEPTH + 2) + 1)
 ) u_sequencer_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -296,7 +296,7 @@ bind gz_sequencer gz_sequencer_chk #(
     .head_venue(head_venue),
     .head_stamp(head.stamp),
     .issue(issue),
-    .outstanding(outstanding),
+    .outstanding(u_issue.outstanding),
     .returned(returned),
     .init_active(walk.init_active),
     .init_symbol(walk.init_symbol),

@@ -557,6 +557,20 @@ def commit_pending_clears(case):
 
 
 @case(NBBO, "rules")
+def commit_pending_held(case):
+    # Hold egress so published beats of epoch 0 wait in the block across a
+    # commit; the sweep that the commit starts must not clear the bit early
+    case.ready(0, 0)
+    for k in range(10):
+        case.update(20 + k, k, 10 + k, 10_000, 10, 10_100, 10)
+    case.write(100, gz.REG_COMMIT, 1)
+    for cycle in (300, 800, 1500):
+        case.read(cycle, gz.REG_STATUS, 0x2, 0x2)
+    case.ready(2000, 1)
+    case.read(2600, gz.REG_STATUS, 0x0, 0x2)
+
+
+@case(NBBO, "rules")
 def stale_long_age(case):
     # Age every venue to 0xFFFFF000 ns, so the low half of the age borrows from
     # a zero second part; that is the one corner of the split age compare that

@@ -141,11 +141,21 @@ module seq_formal
   assign walk_bus.effective_mask = '1;
 
   // Egress returns never exceed what is outstanding
+  logic [7:0] in_flight;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_flight <= '0;
+    end else begin
+      in_flight <= in_flight + 8'(credit_bus.issue) - 8'(returned_choice);
+    end
+  end
+
   assign credit_bus.returned = returned_choice;
   always_comb begin
     if (rst_n) begin
       assume (returned_choice != 2'd3);
-      assume (8'(returned_choice) <= 8'(credit_bus.outstanding));
+      assume (8'(returned_choice) <= in_flight);
     end
   end
 

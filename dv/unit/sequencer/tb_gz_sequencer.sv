@@ -287,8 +287,8 @@ module tb_gz_sequencer;
     // Check slot use and egress credit
     slot = !init_active && ref_outstanding < CREDITS;
     sweep_expected = slot && sweep_active && ref_phase == SWEEP_PERIOD - 1;
-    if (int'(credit_bus.outstanding) != ref_outstanding) begin
-      fail($sformatf("outstanding %0d, expected %0d", credit_bus.outstanding, ref_outstanding));
+    if (int'(dut.u_issue.outstanding) != ref_outstanding) begin
+      fail($sformatf("outstanding %0d, expected %0d", dut.u_issue.outstanding, ref_outstanding));
     end
     if (walk_bus.sweep_take != sweep_expected) begin
       fail("sweep op not in its eighth slot");
@@ -880,7 +880,7 @@ module tb_gz_sequencer;
     traffic_on = 1'b1;
     run_cycles(517);
     reset_all(30, 1);
-    if (op_bus.valid || queue_bus.pop_valid || credit_bus.outstanding != '0 || credit_bus.issue) begin
+    if (op_bus.valid || queue_bus.pop_valid || dut.u_issue.outstanding != '0 || credit_bus.issue) begin
       fail("outputs active in the first cycle after reset");
     end
     for (int v = 0; v < VENUES; v++) begin
