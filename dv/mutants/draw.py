@@ -92,6 +92,9 @@ def main() -> None:
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", default="gebze")
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--first", type=int, default=1, help="lowest row number to give")
+    parser.add_argument("--units", default=",".join(UNITS), help="units to draw from, separated by commas")
+    parser.add_argument("--kind", choices=("both", "control", "data"), default="both")
     args = parser.parse_args()
 
     existing = []
@@ -101,11 +104,14 @@ def main() -> None:
     taken = {(row["file"], row["line"]) for row in existing}
 
     # Take control and data lines in turn, spreading over the units
-    per_unit = {unit: shuffled(candidates(unit), f"{args.seed}-{unit}") for unit in UNITS}
+    units = [unit for unit in UNITS if unit in args.units.split(",")]
+    per_unit = {unit: shuffled(candidates(unit), f"{args.seed}-{unit}") for unit in units}
     drawn: list[dict] = []
     want = {"control": args.count // 2, "data": args.count - args.count // 2}
+    if args.kind != "both":
+        want = {"control": 0, "data": 0, args.kind: args.count}
     while sum(want.values()) and any(per_unit.values()):
-        for unit in UNITS:
+        for unit in units:
             for kind in ("control", "data"):
                 if not want[kind]:
                     continue
@@ -120,7 +126,8 @@ def main() -> None:
             per_unit[unit] = [row for row in per_unit[unit] if row]
 
     # Append the new rows to the table
-    start = len(existing)
+    # Number after the highest row ever drawn, also one that has left the table
+    start = max([int(row["id"][1:]) for row in existing] + [args.first - 1])
     with TABLE.open("a" if existing else "w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
         if not existing:

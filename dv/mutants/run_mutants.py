@@ -53,7 +53,14 @@ def locate(lines: list[str], row: dict) -> int:
     if number < len(lines) and lines[number].strip() == row["old"]:
         return number
     matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
-    return matches[0] if len(matches) == 1 else -1
+    if len(matches) == 1:
+        return matches[0]
+
+    # Take the nearest copy of a repeated line when it moved only a little
+    near = sorted(matches, key=lambda index: abs(index - number))
+    if near and abs(near[0] - number) <= 20 and (len(near) == 1 or abs(near[1] - number) > abs(near[0] - number)):
+        return near[0]
+    return -1
 
 
 def prove(row: dict) -> tuple[str, str]:
