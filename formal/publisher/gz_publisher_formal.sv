@@ -96,7 +96,6 @@ module gz_publisher_formal #(
   end
 
   assign credit_bus.issue = lookup_taken;
-  assign credit_bus.outstanding = '0;
 
   gz_publisher #(
       .BUILD(BUILD),
