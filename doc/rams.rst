@@ -17,8 +17,10 @@ Rule                    Behaviour
 ======================  ==================================================
 Read latency            ``read_data`` shows the word ``READ_LATENCY`` cycles
                         after ``read_enable`` (at least 1).
-Idle read port          The first read stage holds the last word read while
-                        ``read_enable`` is low. Later stages shift every cycle.
+Idle read port          ``read_data`` is defined only in the cycle that a read
+                        returns. In every other cycle it is undefined, and the
+                        simulation models change it, so a caller that uses a
+                        word after that cycle fails its tests.
 Write                   The word is written at the clock edge, and a read in a
                         later cycle returns it.
 Same-address collision  A read and a write of one address in one cycle
@@ -36,15 +38,21 @@ and shallower ones use ``fakeregfile_64x64``. The high address bits select the
 bank, and only that bank is read or written. The last column is padded with
 zeros. The write mask is tied high.
 
+The write address and data can come in ``WRITE_COPIES`` equal copies, each
+from its own register in the caller. Copy ``c`` drives the banks from
+``c * BANKS / WRITE_COPIES`` up to the next copy's first bank, so no register
+bit drives a macro in every bank. The last-value RAM uses one copy per 16
+banks (4 at 8,192 symbols), and synthesis is told to keep the copies apart.
+The flop branch takes copy 0.
+
 The macro output has no enable, so the wrapper registers the bank of each read
 and selects that bank's output for the first read stage. Later stages, when
 ``READ_LATENCY`` is over 1, are flops behind the select. The select tree
 therefore sits between the macro output and the next register, which leaves
 most of a cycle for it at two-cycle latency.
 
-The tiling relies on the macro holding its read output while ``ren_in`` is low,
-which gives the idle-port rule above. The Liberty views do not state it, so
-you must check it against the data sheet of any real macro that replaces these.
+Nothing depends on what a macro drives after a cycle in which ``ren_in`` is
+low, so any register file with a one-cycle read can take the place of these.
 
 Arrays of 32 words or fewer stay in flops at any width, because the smallest
 macro used has 64 words. The shipped builds have no such array over 4,096
@@ -88,5 +96,18 @@ Simulation models
 ``rtl/macros`` contains a simulation model of each macro that the wrapper uses,
 named as the macro and with its pins. Simulation and synthesis read the same
 wrapper. In synthesis the macro's Liberty cell takes the place of the model.
-The unit testbench in ``dv/unit/ram`` compares the wrapper against its rules
-for the shapes above, with random reads, writes, collisions and idle cycles.
+
+The models and the flop branch of the wrapper corrupt the two undefined cases.
+A same-address read and write returns the inverted old word. In a cycle without
+a read, the read output is shifted left by one bit and its inverted top bit is
+fed back into bit 0. The flop branch does this in simulation only, and
+synthesis (which defines ``SYNTHESIS``) builds a plain read enable there. A 64-bit word then takes 128 idle cycles to come back, and
+a word of zeros changes too, so a caller that keeps using a word after its read
+returned sees a different one. The values stay 0 or 1, which keeps the random
+two-state start of the tests intact.
+
+The unit testbench in ``dv/unit/ram`` runs the shapes above, and a 1,024-word
+array with four write copies, with random reads,
+writes, collisions and idle cycles. It compares every read in the cycle it
+returns, and checks that a cycle without a returning read never repeats the
+last word returned.

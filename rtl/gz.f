@@ -11,6 +11,7 @@ rtl/gz_result_if.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/gz_ram_1r1w.sv
+rtl/gz_csr_counter.sv
 rtl/gz_csr_counters.sv
 rtl/gz_csr.sv
 rtl/gz_ingress_lane.sv

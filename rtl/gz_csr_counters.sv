@@ -39,33 +39,49 @@ module gz_csr_counters #(
   counter_t selected;
 
   // Count events
-  // A clear takes priority, so an event in the clear cycle is lost.
+  for (genvar v = 0; v < NUM_VENUES; v++) begin : g_venue
+    gz_csr_counter #(
+        .WIDTH(COUNTER_W)
+    ) u_accepted (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(clear[v]),
+        .count_event(events.accepted[v]),
+        .count(accepted_count[v])
+    );
+
+    gz_csr_counter #(
+        .WIDTH(COUNTER_W)
+    ) u_rejected (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(clear[v]),
+        .count_event(events.rejected[v]),
+        .count(rejected_count[v])
+    );
+
+    gz_csr_counter #(
+        .WIDTH(COUNTER_W)
+    ) u_dropped (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(clear[v]),
+        .count_event(events.dropped[v]),
+        .count(dropped_count[v])
+    );
+  end
+
+  // Track the largest depth
+  // A clear takes priority, so the depth of the clear cycle is not kept.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      accepted_count <= '0;
-      rejected_count <= '0;
-      dropped_count <= '0;
       max_depth <= '0;
     end else begin
       for (int v = 0; v < NUM_VENUES; v++) begin
         if (clear[v]) begin
-          accepted_count[v] <= '0;
-          rejected_count[v] <= '0;
-          dropped_count[v] <= '0;
           max_depth[v] <= '0;
-        end else begin
-          if (events.accepted[v]) begin
-            accepted_count[v] <= accepted_count[v] + 1'b1;
-          end
-          if (events.rejected[v]) begin
-            rejected_count[v] <= rejected_count[v] + 1'b1;
-          end
-          if (events.dropped[v]) begin
-            dropped_count[v] <= dropped_count[v] + 1'b1;
-          end
-          if (events.depth[v] > max_depth[v]) begin
-            max_depth[v] <= events.depth[v];
-          end
+        end else if (events.depth[v] > max_depth[v]) begin
+          max_depth[v] <= events.depth[v];
         end
       end
     end

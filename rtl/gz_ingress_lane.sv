@@ -57,10 +57,10 @@ module gz_ingress_lane #(
   function automatic half_compare_t compare_halves(logic [SEQ_W-1:0] number,
                                                    logic [SEQ_W-1:0] reference);
     half_compare_t result;
-    result.high_less = (number[SEQ_W-1:HALF_W] < reference[SEQ_W-1:HALF_W]);
+    result.high_less  = (number[SEQ_W-1:HALF_W] < reference[SEQ_W-1:HALF_W]);
     result.high_equal = (number[SEQ_W-1:HALF_W] == reference[SEQ_W-1:HALF_W]);
-    result.low_less = (number[HALF_W-1:0] < reference[HALF_W-1:0]);
-    result.low_equal = (number[HALF_W-1:0] == reference[HALF_W-1:0]);
+    result.low_less   = (number[HALF_W-1:0] < reference[HALF_W-1:0]);
+    result.low_equal  = (number[HALF_W-1:0] == reference[HALF_W-1:0]);
     return result;
   endfunction
 
@@ -92,6 +92,10 @@ module gz_ingress_lane #(
   logic place_sets;
   logic place_valid_record;
   logic candidate_taken;
+  localparam logic [DEPTH_W-1:0] TWO_ENTRIES = 2;
+
+  logic [DEPTH_W-1:0] depth_up;
+  logic [DEPTH_W-1:0] depth_down;
   half_compare_t versus_expected;
   half_compare_t versus_candidate;
   half_compare_t versus_current;
@@ -142,7 +146,7 @@ module gz_ingress_lane #(
   // joined in the placement stage, and no stage holds a 64-bit compare.
   always_ff @(posedge clk) begin
     if (record_check) begin
-      versus_expected <= compare_halves(capture_record.sequence_number, expected);
+      versus_expected  <= compare_halves(capture_record.sequence_number, expected);
       versus_candidate <= compare_halves(capture_record.sequence_number, candidate);
     end
   end
@@ -281,7 +285,7 @@ module gz_ingress_lane #(
     end
   end
 
-  // Report events and depth
+  // Report events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       accepted <= 1'b0;
@@ -290,7 +294,6 @@ module gz_ingress_lane #(
       gap <= 1'b0;
       alive <= 1'b0;
       resynced <= 1'b0;
-      depth <= '0;
     end else begin
       accepted <= stored || place_heartbeat;
       rejected <= place_reject;
@@ -298,7 +301,25 @@ module gz_ingress_lane #(
       gap <= place_gap_ahead || drop;
       alive <= place_request || place_heartbeat;
       resynced <= place_resynced && !resync;
-      depth <= depth + DEPTH_W'(stored) - DEPTH_W'(pop);
+    end
+  end
+
+  // Step the depth by a select among precomputed neighbours
+  // The store decision arrives late in the cycle, so it drives only a mux and
+  // the adders work from registers.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      depth <= '0;
+      depth_up <= DEPTH_W'(1);
+      depth_down <= '1;
+    end else if (stored && !pop) begin
+      depth <= depth_up;
+      depth_up <= depth + TWO_ENTRIES;
+      depth_down <= depth;
+    end else if (pop && !stored) begin
+      depth <= depth_down;
+      depth_up <= depth;
+      depth_down <= depth - TWO_ENTRIES;
     end
   end
 

@@ -39,7 +39,7 @@ module gz_ingress_reserved #(
   logic [POINTER_W-1:0] alloc_next;
   logic [POINTER_W-1:0] pop_next;
   logic [POINTER_W-1:0] used_next;
-  logic [POINTER_W-1:0] refill_used;
+  logic room_for_two;
   logic [POINTER_W-1:0] release_after;
   logic store;
   gz_pkg::stamp_t store_stamp;
@@ -57,13 +57,14 @@ module gz_ingress_reserved #(
   // Look ahead for the refill grant
   // A direct write never meets a venue with pool entries, so it is left out
   // of the next cycle's refill room. The count before the pop never exceeds
-  // RESERVED_DEPTH, so the late pop only needs an OR.
-  assign refill_used = alloc_pointer + POINTER_W'(refill_reserve) - pop_pointer;
-  assign refill_room = (refill_used < POINTER_W'(RESERVED_DEPTH)) || pop;
+  // RESERVED_DEPTH, so the late pop only needs an OR. Both room flags are
+  // registered, which keeps the pointer arithmetic off the path into the
+  // refill arbiter.
+  assign refill_room = (refill_reserve ? room_for_two : room) || pop;
 
   // Advance the pointers
-  // The room flag is registered from the next pointers, so it always equals
-  // used < RESERVED_DEPTH and the pool's refill request starts from a flop.
+  // The room flags are registered from the next pointers, so they always equal
+  // used < RESERVED_DEPTH and used + 1 < RESERVED_DEPTH.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       alloc_pointer <= '0;
@@ -71,12 +72,14 @@ module gz_ingress_reserved #(
       release_pointer <= '0;
       pop_pointer <= '0;
       room <= 1'b1;
+      room_for_two <= RESERVED_DEPTH > 1;
     end else begin
       alloc_pointer <= alloc_next;
       landed_pointer <= landed_pointer + POINTER_W'(store);
       release_pointer <= release_pointer + POINTER_W'(release_take);
       pop_pointer <= pop_next;
       room <= (used_next < POINTER_W'(RESERVED_DEPTH));
+      room_for_two <= (used_next < POINTER_W'(RESERVED_DEPTH - 1));
     end
   end
 

@@ -30,6 +30,11 @@ module gz_pool #(
 
   localparam int READ_LATENCY = 1;
 
+  // Link array groups, each read through its own index copy
+  localparam int LINK_GROUPS = (POOL_DEPTH >= 64) ? 4 : 1;
+  localparam int GROUP_DEPTH = POOL_DEPTH / LINK_GROUPS;
+  localparam int GROUP_INDEX_W = (GROUP_DEPTH > 1) ? $clog2(GROUP_DEPTH) : 1;
+
   // Free list
   logic [POOL_INDEX_W-1:0] free_list[POOL_DEPTH];
   logic [POOL_INDEX_W-1:0] free_head;
@@ -69,6 +74,7 @@ module gz_pool #(
   logic refill_go;
   logic [VENUE_INDEX_W-1:0] refill_venue;
   logic [POOL_INDEX_W-1:0] refill_index;
+  logic [LINK_GROUPS-1:0][POOL_INDEX_W-1:0] link_index;
   logic link_write;
   logic [POOL_INDEX_W-1:0] link_write_index;
   logic [POOL_INDEX_W-1:0] link_read_data;
@@ -150,6 +156,25 @@ module gz_pool #(
   always_ff @(posedge clk) begin
     refill_venue <= venue_ahead;
     refill_index <= index_ahead;
+    for (int group = 0; group < LINK_GROUPS; group++) begin
+      link_index[group] <= index_ahead;
+    end
+  end
+
+  // Read the link word through one index copy per group
+  // The chase from refill_index back to itself must close in one cycle, so no
+  // index register drives the select of every link word. Synthesis is told to
+  // keep the copies apart.
+  if (LINK_GROUPS > 1) begin : g_link_groups
+    logic [LINK_GROUPS-1:0][POOL_INDEX_W-1:0] group_link;
+
+    for (genvar group = 0; group < LINK_GROUPS; group++) begin : g_group
+      assign group_link[group] = link[group*GROUP_DEPTH+int'(link_index[group][GROUP_INDEX_W-1:0])];
+    end
+
+    assign link_read_data = group_link[refill_index[POOL_INDEX_W-1:GROUP_INDEX_W]];
+  end else begin : g_link_single
+    assign link_read_data = link[link_index[0]];
   end
 
   // Chase the link of the refilled entry
@@ -157,7 +182,6 @@ module gz_pool #(
   // spill write, because the link word is written at the end of this cycle.
   assign link_write = |(spill_grant & listed);
   assign link_write_index = list_tail[spill_venue];
-  assign link_read_data = link[refill_index];
   assign link_bypass = |(spill_grant & refill_grant & single);
   assign next_head = link_bypass ? alloc_index : link_read_data;
 

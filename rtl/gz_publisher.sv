@@ -50,6 +50,9 @@ module gz_publisher #(
   // The nbbo beat carries only the low stamp bits
   localparam int STAMP_KEEP_W = (BUILD == gz_pkg::BUILD_NBBO) ? 16 : $bits(gz_pkg::stamp_t);
 
+  // Copies of the last-value write port, one per 16 macro banks
+  localparam int WRITE_COPIES = (NUM_SYMBOLS >= 4096) ? NUM_SYMBOLS / 2048 : 1;
+
   typedef logic [ADDR_W-1:0] address_t;
   typedef logic [RESULT_W-1:0] result_t;
 
@@ -96,16 +99,19 @@ module gz_publisher #(
   logic [WINDOW_DEPTH-1:0] window_wrote;
   address_t [WINDOW_DEPTH-1:0] window_address;
   result_t [WINDOW_DEPTH-1:0] window_value;
+  address_t [WRITE_COPIES-1:0] write_address_copy;
+  result_t [WRITE_COPIES-1:0] write_value_copy;
 
   gz_ram_1r1w #(
       .WIDTH(RESULT_W),
       .DEPTH(NUM_SYMBOLS),
-      .READ_LATENCY(LOOKUP_LEAD)
+      .READ_LATENCY(LOOKUP_LEAD),
+      .WRITE_COPIES(WRITE_COPIES)
   ) u_last_value (
       .clk(clk),
       .write_enable(window_wrote[0]),
-      .write_address(window_address[0]),
-      .write_data(window_value[0]),
+      .write_address(write_address_copy),
+      .write_data(write_value_copy),
       .read_enable(lookup_valid),
       .read_address(lookup_address),
       .read_data(ram_read_data)
@@ -231,6 +237,21 @@ module gz_publisher #(
       check_publish <= publish;
       window_wrote  <= {window_wrote[WINDOW_DEPTH-2:0], wrote};
     end
+  end
+
+  // Copy the write address and data for each group of macro banks
+  // A single register bit would drive one macro in every bank. Synthesis is
+  // told to keep the copies apart, because they load equal values.
+  if (WRITE_COPIES > 1) begin : g_write_copies
+    always_ff @(posedge clk) begin
+      for (int copy = 0; copy < WRITE_COPIES; copy++) begin
+        write_address_copy[copy] <= result_address;
+        write_value_copy[copy]   <= written_value;
+      end
+    end
+  end else begin : g_write_single
+    assign write_address_copy[0] = window_address[0];
+    assign write_value_copy[0]   = window_value[0];
   end
 
   always_ff @(posedge clk) begin

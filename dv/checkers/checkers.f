@@ -1,5 +1,6 @@
 dv/checkers/gz_montage_ref_pkg.sv
 dv/checkers/gz_port_chk.sv
+dv/checkers/gz_csr_counter_chk.sv
 dv/checkers/gz_csr_chk.sv
 dv/checkers/gz_venue_state_chk.sv
 dv/checkers/gz_ingress_chk.sv

@@ -47,12 +47,18 @@ engine smtbmc yices
 """
 
 
+def spaced(text: str) -> str:
+    # Fold white space, so that reformatting keeps a line
+    return " ".join(text.split())
+
+
 def locate(lines: list[str], row: dict) -> int:
     # Find the row's line, following it when edits above have moved it
     number = int(row["line"]) - 1
-    if number < len(lines) and lines[number].strip() == row["old"]:
+    old = spaced(row["old"])
+    if number < len(lines) and spaced(lines[number]) == old:
         return number
-    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    matches = [index for index, text in enumerate(lines) if spaced(text) == old]
     if len(matches) == 1:
         return matches[0]
 

@@ -21,9 +21,11 @@ module fakeregfile_64x64 (
     end
   end
 
-  // Read, holding the output while idle
-  // Bits written at the address being read come out inverted, because the
-  // macro leaves a same-address read and write undefined.
+  // Read, corrupting undefined cases
+  // Bits written at the address being read come out inverted, and a cycle
+  // without a read shifts the output left with its inverted top bit fed back.
+  // The macro defines neither case. The shift gives no word twice within 127
+  // idle cycles, zero words included.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       if (wen_in && (waddr_in == raddr_in)) begin
@@ -31,6 +33,8 @@ module fakeregfile_64x64 (
       end else begin
         rdata_out <= memory[raddr_in];
       end
+    end else begin
+      rdata_out <= {rdata_out[62:0], ~rdata_out[63]};
     end
   end
 

@@ -4,6 +4,7 @@ module ram_case #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 64,
     parameter int READ_LATENCY = 1,
+    parameter int WRITE_COPIES = 1,
     parameter int OPS = 20000,
     parameter int SEED = 1,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -22,22 +23,37 @@ module ram_case #(
 
   logic [WIDTH-1:0] expected_memory[DEPTH];
   logic [WIDTH-1:0] expected_stage[READ_LATENCY];
-  logic [READ_LATENCY-1:0] expected_known;
+  logic [READ_LATENCY-1:0] expected_valid;
+  logic [WIDTH-1:0] last_returned;
+  logic returned_any;
 
   int cycle;
   int checks;
+  int idle_checks;
   int collisions;
   int seed_state;
+
+  logic [WRITE_COPIES-1:0][ADDR_W-1:0] write_address_copy;
+  logic [WRITE_COPIES-1:0][WIDTH-1:0] write_data_copy;
+
+  // Drive every write copy alike
+  always_comb begin
+    for (int copy = 0; copy < WRITE_COPIES; copy++) begin
+      write_address_copy[copy] = write_address;
+      write_data_copy[copy] = write_data;
+    end
+  end
 
   gz_ram_1r1w #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
-      .READ_LATENCY(READ_LATENCY)
+      .READ_LATENCY(READ_LATENCY),
+      .WRITE_COPIES(WRITE_COPIES)
   ) u_dut (
       .clk(clk),
       .write_enable(write_enable),
-      .write_address(write_address),
-      .write_data(write_data),
+      .write_address(write_address_copy),
+      .write_data(write_data_copy),
       .read_enable(read_enable),
       .read_address(read_address),
       .read_data(read_data)
@@ -98,8 +114,8 @@ module ram_case #(
 
   // Track the expected contents
   always @(posedge clk) begin
+    expected_valid[0] <= read_enable;
     if (read_enable) begin
-      expected_known[0] <= 1'b1;
       if (write_enable && (write_address == read_address)) begin
         expected_stage[0] <= ~expected_memory[read_address];
         collisions <= collisions + 1;
@@ -109,7 +125,7 @@ module ram_case #(
     end
     for (int stage = 1; stage < READ_LATENCY; stage++) begin
       expected_stage[stage] <= expected_stage[stage-1];
-      expected_known[stage] <= expected_known[stage-1];
+      expected_valid[stage] <= expected_valid[stage-1];
     end
     if (write_enable) begin
       expected_memory[write_address] <= write_data;
@@ -117,16 +133,20 @@ module ram_case #(
   end
 
   initial begin
-    expected_known = '0;
+    expected_valid = '0;
+    returned_any = 1'b0;
     errors = 0;
     checks = 0;
+    idle_checks = 0;
     collisions = 0;
   end
 
-  // Compare every cycle once data is known
+  // Compare each read as it returns
   always @(negedge clk) begin
-    if (expected_known[READ_LATENCY-1]) begin
+    if (expected_valid[READ_LATENCY-1]) begin
       checks++;
+      last_returned = read_data;
+      returned_any  = 1'b1;
       if (read_data !== expected_stage[READ_LATENCY-1]) begin
         errors++;
         if (errors <= 5) begin
@@ -137,9 +157,27 @@ module ram_case #(
     end
   end
 
+  // Check that an idle cycle does not repeat the last word
+  // The wrapper defines read_data only in the cycle a read returns. The models
+  // corrupt every other cycle, so a caller that keeps using a word fails. The
+  // corruption repeats after twice the word or column width in cycles, so the
+  // check stops with the stimulus.
+  always @(negedge clk) begin
+    if (!expected_valid[READ_LATENCY-1] && returned_any && !done) begin
+      idle_checks++;
+      if (read_data === last_returned) begin
+        errors++;
+        if (errors <= 5) begin
+          $display("ram %0dx%0d latency %0d: idle cycle repeats %h at %0t", DEPTH, WIDTH,
+                   READ_LATENCY, read_data, $time);
+        end
+      end
+    end
+  end
+
   final begin
-    $display("ram %0dx%0d latency %0d: %0d checks, %0d collisions, %0d errors", DEPTH, WIDTH,
-             READ_LATENCY, checks, collisions, errors);
+    $display("ram %0dx%0d latency %0d: %0d checks, %0d idle checks, %0d collisions, %0d errors",
+             DEPTH, WIDTH, READ_LATENCY, checks, idle_checks, collisions, errors);
   end
 
 endmodule

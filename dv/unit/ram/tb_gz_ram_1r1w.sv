@@ -2,7 +2,7 @@
 
 module tb_gz_ram_1r1w;
 
-  localparam int CASES = 7;
+  localparam int CASES = 8;
 
   logic clk = 1'b0;
   logic [CASES-1:0] done;
@@ -91,6 +91,19 @@ module tb_gz_ram_1r1w;
       .clk(clk),
       .done(done[6]),
       .errors(errors[6])
+  );
+
+  // Write copies over groups of banks
+  ram_case #(
+      .WIDTH(130),
+      .DEPTH(1024),
+      .READ_LATENCY(2),
+      .WRITE_COPIES(4),
+      .SEED(18)
+  ) u_copies (
+      .clk(clk),
+      .done(done[7]),
+      .errors(errors[7])
   );
 
   // Wait for every case and report
