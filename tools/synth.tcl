@@ -58,6 +58,22 @@ foreach param $option(-param) {
 read_rtl {*}$read_words {*}$sources
 read_sdc $option(-sdc)
 
+# Keep the register copies of the RTL apart
+# Copies that split a wide fan-out load equal values, which synthesis would
+# otherwise join back into one register. Smaller builds may have none.
+set copy_patterns {
+  u_publisher.write_address_copy[*]*
+  u_publisher.write_value_copy[*]*
+  u_ingress.u_pool.link_index[*]*
+}
+foreach pattern $copy_patterns {
+  set copies [get_cells -quiet $pattern]
+  puts "synth: [llength $copies] register bits kept apart for $pattern"
+  if {[llength $copies] > 0} {
+    set_dont_touch $copies
+  }
+}
+
 # Build
 synthesize
 write_netlist $out_dir/netlist.v
