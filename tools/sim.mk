@@ -24,7 +24,10 @@ VERILATOR_EXTRA ?=
 COVERAGE_FILES ?=
 COVERAGE_MERGED ?= $(SIM_OUT)/merged.dat
 
-sim_defines = $(if $(filter montage,$(BUILD)),+define+BUILD_MONTAGE)
+NUM_SYMBOLS ?=
+
+sim_defines = $(if $(filter montage,$(BUILD)),+define+BUILD_MONTAGE) \
+  $(if $(NUM_SYMBOLS),+define+GZ_NUM_SYMBOLS=$(NUM_SYMBOLS))
 sim_plusargs = +BUILD=$(BUILD) +TEST=$(TEST_NAME) +SEED=$(SEED) +OBSERVED=$(TEST_DIR)/observed.txt $(PLUSARGS)
 
 # The generated C++ is split into small files and compiled at -O1, which
