@@ -12,13 +12,21 @@ module gz_seq_fifo
 
     input  logic   pop,
     output logic   head_valid,
-    output token_t head_token
+    output token_t head_token,
+    output token_t tail_token,
+
+    // Source of the next head, for the lookahead compare of the parent
+    output logic head_from_tail,
+    output logic head_from_push
 );
 
-  logic   tail_valid;
-  token_t tail_token;
+  logic tail_valid;
 
   assign room = !tail_valid;
+
+  // Pick the source of the next head
+  assign head_from_tail = pop && tail_valid;
+  assign head_from_push = push && (!head_valid || pop);
 
   // Track occupancy
   always_ff @(posedge clk) begin
@@ -35,9 +43,9 @@ module gz_seq_fifo
   // The head has a register of its own, with no read mux, so that the merge
   // compare of the next level starts at a flop.
   always_ff @(posedge clk) begin
-    if (pop && tail_valid) begin
+    if (head_from_tail) begin
       head_token <= tail_token;
-    end else if (push && (!head_valid || pop)) begin
+    end else if (head_from_push) begin
       head_token <= push_token;
     end
     if (push && head_valid && !pop) begin

@@ -20,11 +20,19 @@ module gz_seq_leaf
 
     output logic   credit_valid,
     output token_t credit_token,
+    output stamp_t credit_tail_key,
+    output stamp_t credit_push_key,
+    output logic   credit_from_tail,
+    output logic   credit_from_push,
     output logic   credit_wanted,
     input  logic   credit_pop,
 
     output logic   spare_valid,
     output token_t spare_token,
+    output stamp_t spare_tail_key,
+    output stamp_t spare_push_key,
+    output logic   spare_from_tail,
+    output logic   spare_from_push,
     output logic   spare_wanted,
     input  logic   spare_pop,
 
@@ -36,9 +44,16 @@ module gz_seq_leaf
   logic spare_room;
   logic late;
   token_t token;
+  // Only the key of a tail token leaves the leaf
+  /* verilator lint_off UNUSEDSIGNAL */
+  token_t credit_tail_token;
+  token_t spare_tail_token;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Key a backlogged venue by the later of its stamp and the delayed time
-  assign late = (backlogged || (spare_held != '0)) && stamp_before(release_stamp, release_time);
+  // A releasable entry is never stamped after the delayed time, so the later
+  // of the two is the delayed time and the key needs no compare.
+  assign late = backlogged || (spare_held != '0);
   assign token.key = late ? release_time : release_stamp;
   assign token.venue = venue_t'(VENUE);
 
@@ -48,6 +63,10 @@ module gz_seq_leaf
 
   assign credit_wanted = unreleased && has_credit;
   assign spare_wanted = unreleased && !has_credit;
+  assign credit_push_key = token.key;
+  assign spare_push_key = token.key;
+  assign credit_tail_key = credit_tail_token.key;
+  assign spare_tail_key = spare_tail_token.key;
 
   gz_seq_fifo u_credit_fifo (
       .clk(clk),
@@ -57,7 +76,10 @@ module gz_seq_leaf
       .room(credit_room),
       .pop(credit_pop),
       .head_valid(credit_valid),
-      .head_token(credit_token)
+      .head_token(credit_token),
+      .tail_token(credit_tail_token),
+      .head_from_tail(credit_from_tail),
+      .head_from_push(credit_from_push)
   );
 
   gz_seq_fifo u_spare_fifo (
@@ -68,7 +90,10 @@ module gz_seq_leaf
       .room(spare_room),
       .pop(spare_pop),
       .head_valid(spare_valid),
-      .head_token(spare_token)
+      .head_token(spare_token),
+      .tail_token(spare_tail_token),
+      .head_from_tail(spare_from_tail),
+      .head_from_push(spare_from_push)
   );
 
   // Count spare tokens until granted

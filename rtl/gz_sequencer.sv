@@ -41,10 +41,18 @@ module gz_sequencer #(
 
   logic [NUM_VENUES-1:0] credit_leaf_valid;
   token_t [NUM_VENUES-1:0] credit_leaf_token;
+  stamp_t [NUM_VENUES-1:0] credit_leaf_tail_key;
+  stamp_t [NUM_VENUES-1:0] credit_leaf_push_key;
+  logic [NUM_VENUES-1:0] credit_leaf_from_tail;
+  logic [NUM_VENUES-1:0] credit_leaf_from_push;
   logic [NUM_VENUES-1:0] credit_leaf_wanted;
   logic [NUM_VENUES-1:0] credit_leaf_pop;
   logic [NUM_VENUES-1:0] spare_leaf_valid;
   token_t [NUM_VENUES-1:0] spare_leaf_token;
+  stamp_t [NUM_VENUES-1:0] spare_leaf_tail_key;
+  stamp_t [NUM_VENUES-1:0] spare_leaf_push_key;
+  logic [NUM_VENUES-1:0] spare_leaf_from_tail;
+  logic [NUM_VENUES-1:0] spare_leaf_from_push;
   logic [NUM_VENUES-1:0] spare_leaf_wanted;
   logic [NUM_VENUES-1:0] spare_leaf_pop;
   logic [NUM_VENUES-1:0] spare_granted;
@@ -117,10 +125,18 @@ module gz_sequencer #(
         .pay(pay[v]),
         .credit_valid(credit_leaf_valid[v]),
         .credit_token(credit_leaf_token[v]),
+        .credit_tail_key(credit_leaf_tail_key[v]),
+        .credit_push_key(credit_leaf_push_key[v]),
+        .credit_from_tail(credit_leaf_from_tail[v]),
+        .credit_from_push(credit_leaf_from_push[v]),
         .credit_wanted(credit_leaf_wanted[v]),
         .credit_pop(credit_leaf_pop[v]),
         .spare_valid(spare_leaf_valid[v]),
         .spare_token(spare_leaf_token[v]),
+        .spare_tail_key(spare_leaf_tail_key[v]),
+        .spare_push_key(spare_leaf_push_key[v]),
+        .spare_from_tail(spare_leaf_from_tail[v]),
+        .spare_from_push(spare_leaf_from_push[v]),
         .spare_wanted(spare_leaf_wanted[v]),
         .spare_pop(spare_leaf_pop[v]),
         .spare_granted(spare_granted[v])
@@ -138,6 +154,10 @@ module gz_sequencer #(
       .fresh_time(fresh_time),
       .leaf_valid(credit_leaf_valid),
       .leaf_token(credit_leaf_token),
+      .leaf_tail_key(credit_leaf_tail_key),
+      .leaf_push_key(credit_leaf_push_key),
+      .leaf_from_tail(credit_leaf_from_tail),
+      .leaf_from_push(credit_leaf_from_push),
       .leaf_wanted(credit_leaf_wanted),
       .leaf_pop(credit_leaf_pop),
       .root_pop(credit_root_pop),
@@ -153,6 +173,10 @@ module gz_sequencer #(
       .fresh_time(fresh_time),
       .leaf_valid(spare_leaf_valid),
       .leaf_token(spare_leaf_token),
+      .leaf_tail_key(spare_leaf_tail_key),
+      .leaf_push_key(spare_leaf_push_key),
+      .leaf_from_tail(spare_leaf_from_tail),
+      .leaf_from_push(spare_leaf_from_push),
       .leaf_wanted(spare_leaf_wanted),
       .leaf_pop(spare_leaf_pop),
       .root_pop(spare_root_pop),

@@ -5,6 +5,8 @@ dv/checkers/gz_csr_chk.sv
 dv/checkers/gz_venue_state_chk.sv
 dv/checkers/gz_ingress_chk.sv
 dv/checkers/gz_seq_fifo_chk.sv
+dv/checkers/gz_seq_node_chk.sv
+dv/checkers/gz_seq_leaf_chk.sv
 dv/checkers/gz_seq_credit_chk.sv
 dv/checkers/gz_sequencer_chk.sv
 dv/checkers/gz_quote_table_chk.sv

@@ -12,6 +12,8 @@ rtl/gz_seq_leaf.sv
 rtl/gz_issue.sv
 rtl/gz_sequencer.sv
 dv/checkers/gz_seq_fifo_chk.sv
+dv/checkers/gz_seq_node_chk.sv
+dv/checkers/gz_seq_leaf_chk.sv
 dv/checkers/gz_seq_credit_chk.sv
 dv/checkers/gz_sequencer_chk.sv
 dv/unit/sequencer/tb_gz_sequencer.sv
