@@ -47,4 +47,5 @@ clean:
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 include dv/dv.mk

@@ -7,7 +7,13 @@ set output_max 700
 set output_min 50
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Time the ports against a virtual clock of the same period
+# The neighbouring blocks' registers sit on the same clock tree, so the layout
+# gives this clock the tree's arrival at the registers as its latency. Without
+# it every input would miss hold by the insertion delay of the tree.
+create_clock -name port_clk -period $clock_period
+set_clock_uncertainty 50 [get_clocks {clk port_clk}]
 
 # Data ports only, because the reset is not buffered before placement
 set data_inputs [get_ports {time_ns* venue_tvalid* venue_tdata* egress_tready
@@ -17,7 +23,18 @@ set data_outputs [get_ports {venue_tready* egress_tvalid egress_tdata* s_axil_aw
   s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready s_axil_rdata* s_axil_rresp*
   s_axil_rvalid}]
 
-set_input_delay -max $input_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $output_max -clock clk $data_outputs
-set_output_delay -min $output_min -clock clk $data_outputs
+set_input_delay -max $input_max -clock port_clk $data_inputs
+set_input_delay -min $input_min -clock port_clk $data_inputs
+set_output_delay -max $output_max -clock port_clk $data_outputs
+set_output_delay -min $output_min -clock port_clk $data_outputs
+
+# Time the reset in the layout flow only
+# The layout flow sets RESULTS_DIR and reads this file once, before floorplan,
+# then carries the constraints on to every later step. Until global placement
+# the reset net has no wires and the port drives it ideally, and the repair
+# after placement buffers it, so its delays hold from placement on. Synthesis
+# would see every register on one unbuffered net, so it gets none.
+if {[info exists ::env(RESULTS_DIR)]} {
+  set_input_delay -max $input_max -clock port_clk [get_ports rst_n]
+  set_input_delay -min $input_min -clock port_clk [get_ports rst_n]
+}

@@ -4,7 +4,11 @@ package gz_tb_pkg;
 
   // Sizes from the interface specification
   localparam int NUM_VENUES = 16;
+`ifdef GZ_NUM_SYMBOLS
+  localparam int NUM_SYMBOLS = `GZ_NUM_SYMBOLS;
+`else
   localparam int NUM_SYMBOLS = 8192;
+`endif
   localparam int RECORD_W = 256;
   localparam int RESERVED_DEPTH = 16;
   localparam int SHARE_LIMIT = 224;

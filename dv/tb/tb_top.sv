@@ -12,10 +12,15 @@ module tb_top;
 
   gz_tb_if bus (.clk(clk));
 
+  // Instantiate the design, or a netlist, which has no parameters
+`ifdef GZ_NETLIST
+  gz_nbbo_top u_dut (
+`else
   gz_nbbo_top #(
       .BUILD(BUILD),
       .NUM_SYMBOLS(NUM_SYMBOLS)
   ) u_dut (
+`endif
       .clk(clk),
       .rst_n(bus.rst_n),
       .time_ns(bus.time_ns),
