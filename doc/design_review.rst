@@ -113,7 +113,7 @@ Findings
      - Backlogged tokens are keyed with the time input delayed by the fixed
        ingress latency, which is the stamp of a beat releasable in that
        cycle.
-     - Sequencer unit test ``flood_key``; top-level ``pool_flood_pairs``. Pass.
+     - Sequencer unit test ``flood_key``; top-level ``pool_flood_pairs``; the order proof and its keying rule, which fail when the old keying is put back (planted faults P01 and P02). Pass.
    * - R2-2
      - Under the isolation load with shares adding up to 256, a sweep of
        65,536 cycles earns conforming venues too little credit, and they lose
@@ -169,7 +169,7 @@ Findings
      - A refilled entry keeps its venue backlogged until it is released, so
        it is keyed late. The specification ties the order guarantee to
        entries accepted while the venue conforms.
-     - Ingress unit tests ``last_refilled_held`` and ``last_refilled_back_to_back``; ingress checker assertion that a refilled entry is always released backlogged. Pass.
+     - Ingress unit tests ``last_refilled_held`` and ``last_refilled_back_to_back``; ingress checker assertion that a refilled entry is always released backlogged; the keying rule of the order proof, which fails when the old keying is put back (planted fault P03). Pass.
    * - R4-1
      - Found by reading the RTL. With the egress port held, ten beats of
        epoch 0 wait in the block when COMMIT is written. The sweep that the

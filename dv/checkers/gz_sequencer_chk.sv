@@ -10,6 +10,8 @@ module gz_sequencer_chk #(
     input logic clk,
     input logic rst_n,
     input logic [gz_pkg::TIME_W-1:0] time_ns,
+    input gz_pkg::stamp_t release_time,
+    input gz_pkg::stamp_t fresh_time,
 
     // Leaves
     input logic [NUM_VENUES-1:0] unreleased,
@@ -17,6 +19,21 @@ module gz_sequencer_chk #(
     input logic [NUM_VENUES-1:0] release_take,
     input logic [NUM_VENUES-1:0] pay,
     input logic [NUM_VENUES-1:0] has_credit,
+    input gz_pkg::stamp_t [NUM_VENUES-1:0] release_stamp,
+    input gz_pkg::stamp_t [NUM_VENUES-1:0] credit_push_key,
+    input gz_pkg::stamp_t [NUM_VENUES-1:0] spare_push_key,
+
+    // Trees, in heap numbering with leaf v at NUM_VENUES+v
+    input logic [2*NUM_VENUES-1:1] credit_valid,
+    input gz_pkg::token_t [2*NUM_VENUES-1:1] credit_tokens,
+    input gz_pkg::stamp_t [2*NUM_VENUES-1:1] credit_tail_key,
+    input logic [2*NUM_VENUES-1:1] credit_pop,
+    input logic [2*NUM_VENUES-1:2] credit_below,
+    input gz_pkg::stamp_t [2*NUM_VENUES-1:2] credit_clear_time,
+    input logic [2*NUM_VENUES-1:1] spare_valid,
+    input gz_pkg::token_t [2*NUM_VENUES-1:1] spare_tokens,
+    input gz_pkg::stamp_t [2*NUM_VENUES-1:1] spare_tail_key,
+    input logic [2*NUM_VENUES-1:1] spare_pop,
 
     // Roots and grant
     input logic credit_root_valid,
@@ -75,6 +92,26 @@ module gz_sequencer_chk #(
     end
     last_time <= time_ns;
   end
+
+  // Delay the time input as the release stage should
+  stamp_t [RELEASE_DELAY-1:0] time_delay;
+  stamp_t release_ref;
+  stamp_t fresh_ref;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_delay <= '0;
+    end else begin
+      time_delay <= {time_delay[RELEASE_DELAY-2:0], time_ns};
+    end
+  end
+
+  assign release_ref = time_delay[RELEASE_DELAY-1];
+  assign fresh_ref = time_delay[RELEASE_DELAY-2];
+
+  a_release_time :
+  assert property (@(posedge clk) disable iff (!rst_n) release_time == release_ref && fresh_time == fresh_ref)
+  else $error("the release stage does not see the time of three cycles before");
 
   a_time_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) started |-> time_ns >= last_time);
@@ -196,6 +233,343 @@ module gz_sequencer_chk #(
     end
   end
 
+  // Shadow of every token FIFO in both trees
+  // Each FIFO is rebuilt from its pushes and pops, so the keys below come
+  // from this model and the design's heads and tail keys are checked
+  // against it.
+  localparam int LAST = 2 * NUM_VENUES - 1;
+
+  typedef struct packed {
+    logic [1:0] count;
+    token_t head;
+    token_t tail;
+  } fifo_t;
+
+  fifo_t [LAST:1] credit_fifo;
+  logic [LAST:2] credit_below_q;
+  fifo_t [LAST:1] spare_fifo;
+  logic [LAST:1] credit_push;
+  logic [LAST:1] spare_push;
+  token_t [LAST:1] credit_push_token;
+  token_t [LAST:1] spare_push_token;
+
+  function automatic fifo_t fifo_next(fifo_t fifo, logic push, token_t push_token, logic pop);
+    fifo_t next;
+    next = fifo;
+    if (pop && fifo.count == 2'd2) begin
+      next.head = fifo.tail;
+    end else if (push && (fifo.count == 2'd0 || pop)) begin
+      next.head = push_token;
+    end
+    if (push && fifo.count != 2'd0 && !pop) begin
+      next.tail = push_token;
+    end
+    next.count = fifo.count + 2'(push) - 2'(pop);
+    return next;
+  endfunction
+
+  function automatic token_t leaf_token(stamp_t key, int venue);
+    token_t token;
+    token.key = key;
+    token.venue = venue_t'(venue);
+    return token;
+  endfunction
+
+  function automatic logic in_subtree(int node, int top);
+    logic found;
+    found = 1'b0;
+    for (int level = 0; level <= TREE_LEVELS; level++) begin
+      found |= (node >> level) == top;
+    end
+    return found;
+  endfunction
+
+  function automatic logic token_le(token_t first, token_t second);
+    return (first.key < second.key) || ((first.key == second.key) && (first.venue <= second.venue));
+  endfunction
+
+  function automatic logic token_lt(token_t first, token_t second);
+    return (first.key < second.key) || ((first.key == second.key) && (first.venue < second.venue));
+  endfunction
+
+  always_comb begin
+    for (int n = 1; n <= LAST; n++) begin
+      if (n < NUM_VENUES) begin
+        credit_push[n] = credit_pop[2*n] || credit_pop[2*n+1];
+        credit_push_token[n] = credit_pop[2*n+1] ? credit_tokens[2*n+1] : credit_tokens[2*n];
+        spare_push[n] = spare_pop[2*n] || spare_pop[2*n+1];
+        spare_push_token[n] = spare_pop[2*n+1] ? spare_tokens[2*n+1] : spare_tokens[2*n];
+      end else begin
+        credit_push[n] = pay[n-NUM_VENUES];
+        credit_push_token[n] = leaf_token(credit_push_key[n-NUM_VENUES], n - NUM_VENUES);
+        spare_push[n] = release_take[n-NUM_VENUES] && !pay[n-NUM_VENUES];
+        spare_push_token[n] = leaf_token(spare_push_key[n-NUM_VENUES], n - NUM_VENUES);
+      end
+    end
+  end
+
+  // Register what was climbing below each child, as the nodes sample it a
+  // cycle before a lone head moves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_below_q <= '0;
+    end else begin
+      credit_below_q <= credit_below;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 1; n <= LAST; n++) begin
+        credit_fifo[n].count <= '0;
+        spare_fifo[n].count <= '0;
+      end
+    end else begin
+      for (int n = 1; n <= LAST; n++) begin
+        credit_fifo[n] <= fifo_next(credit_fifo[n], credit_push[n], credit_push_token[n], credit_pop[n]);
+        spare_fifo[n] <= fifo_next(spare_fifo[n], spare_push[n], spare_push_token[n], spare_pop[n]);
+      end
+    end
+  end
+
+  // Compare the design's FIFOs with the shadow
+  logic shadow_match;
+
+  always_comb begin
+    shadow_match = 1'b1;
+    for (int n = 1; n <= LAST; n++) begin
+      shadow_match &= credit_valid[n] == (credit_fifo[n].count != '0);
+      shadow_match &= spare_valid[n] == (spare_fifo[n].count != '0);
+      shadow_match &= credit_fifo[n].count == '0 || credit_tokens[n] == credit_fifo[n].head;
+      shadow_match &= spare_fifo[n].count == '0 || spare_tokens[n] == spare_fifo[n].head;
+      shadow_match &= credit_fifo[n].count != 2'd2 || credit_tail_key[n] == credit_fifo[n].tail.key;
+      shadow_match &= spare_fifo[n].count != 2'd2 || spare_tail_key[n] == spare_fifo[n].tail.key;
+      shadow_match &= credit_fifo[n].count <= 2'd2 && spare_fifo[n].count <= 2'd2;
+    end
+  end
+
+  a_fifo_shadow :
+  assert property (@(posedge clk) disable iff (!rst_n) started |-> shadow_match)
+  else $error("a sequencer FIFO differs from its shadow");
+
+  // Keying rule
+  // A venue with entries on its overflow path or spare tokens held takes the
+  // later of the stamp and the delayed time, every other venue its stamp.
+  logic [NUM_VENUES-1:0][7:0] spare_held;
+  logic key_rule;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spare_held <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        spare_held[v] <= spare_held[v] + 8'(release_take[v] && !pay[v]) -
+            8'(grant && !credit_root_valid && spare_root_venue == venue_t'(v));
+      end
+    end
+  end
+
+  always_comb begin
+    stamp_t later;
+    stamp_t expected;
+    key_rule = 1'b1;
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      later = (release_stamp[v] < release_ref) ? release_ref : release_stamp[v];
+      expected = (backlogged[v] || spare_held[v] != '0) ? later : release_stamp[v];
+      if (pay[v]) begin
+        key_rule &= credit_push_key[v] == expected;
+      end
+      if (release_take[v] && !pay[v]) begin
+        key_rule &= spare_push_key[v] == expected;
+      end
+    end
+  end
+
+  a_key_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) key_rule)
+  else $error("a token was keyed against the keying rule");
+
+  // Tokens per venue: one for every released entry not yet popped
+  logic [NUM_VENUES-1:0][7:0] released_count;
+  logic token_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      released_count <= '0;
+    end else begin
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        released_count[v] <= released_count[v] + 8'(release_take[v]) -
+            8'(grant && grant_venue == venue_t'(v));
+      end
+    end
+  end
+
+  always_comb begin
+    int credit_tokens_held;
+    int spare_tokens_held;
+    token_count = 1'b1;
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      credit_tokens_held = 0;
+      spare_tokens_held = 0;
+      for (int n = 1; n <= LAST; n++) begin
+        credit_tokens_held += int'(credit_fifo[n].count != '0 && credit_fifo[n].head.venue == venue_t'(v));
+        credit_tokens_held += int'(credit_fifo[n].count == 2'd2 && credit_fifo[n].tail.venue == venue_t'(v));
+        spare_tokens_held += int'(spare_fifo[n].count != '0 && spare_fifo[n].head.venue == venue_t'(v));
+        spare_tokens_held += int'(spare_fifo[n].count == 2'd2 && spare_fifo[n].tail.venue == venue_t'(v));
+      end
+      token_count &= credit_tokens_held + spare_tokens_held == int'(released_count[v]);
+      token_count &= spare_tokens_held == int'(spare_held[v]);
+    end
+  end
+
+  a_token_count :
+  assert property (@(posedge clk) disable iff (!rst_n) token_count)
+  else $error("the tokens of a venue differ from its released entries");
+
+  // Merge invariants of the credit tree, for tokens of conforming venues
+  // They hold while time advances in every cycle.
+  logic keys_past;
+  logic fifo_order;
+  logic above_below;
+  logic clear_past;
+  logic clear_order;
+  logic quiet_empty;
+  logic after_grant;
+  logic grant_seen;
+  token_t grant_last;
+
+  always_comb begin
+    keys_past = 1'b1;
+    for (int n = 1; n <= LAST; n++) begin
+      keys_past &= credit_fifo[n].count == '0 || credit_fifo[n].head.key < release_ref;
+      keys_past &= credit_fifo[n].count != 2'd2 || credit_fifo[n].tail.key < release_ref;
+      keys_past &= spare_fifo[n].count == '0 || spare_fifo[n].head.key < release_ref;
+      keys_past &= spare_fifo[n].count != 2'd2 || spare_fifo[n].tail.key < release_ref;
+    end
+  end
+
+  always_comb begin
+    fifo_order = 1'b1;
+    above_below = 1'b1;
+    for (int n = 1; n <= LAST; n++) begin
+      if (credit_fifo[n].count == 2'd2 && conforming[credit_fifo[n].tail.venue]) begin
+        fifo_order &= token_le(credit_fifo[n].head, credit_fifo[n].tail);
+      end
+
+      // A token that left a subtree is no later than a conforming token or
+      // candidate still below it
+      for (int s = 0; s < 2; s++) begin
+        if (credit_fifo[n].count > 2'(s)) begin
+          for (int m = n + 1; m <= LAST; m++) begin
+            if (in_subtree(m, n)) begin
+              if (credit_fifo[m].count != '0 && conforming[credit_fifo[m].head.venue]) begin
+                above_below &= token_le(s == 0 ? credit_fifo[n].head : credit_fifo[n].tail, credit_fifo[m].head);
+              end
+              if (credit_fifo[m].count == 2'd2 && conforming[credit_fifo[m].tail.venue]) begin
+                above_below &= token_le(s == 0 ? credit_fifo[n].head : credit_fifo[n].tail, credit_fifo[m].tail);
+              end
+            end
+          end
+          for (int v = 0; v < NUM_VENUES; v++) begin
+            if (in_subtree(NUM_VENUES + v, n) && unreleased[v] && conforming[v]) begin
+              above_below &= token_lt(s == 0 ? credit_fifo[n].head : credit_fifo[n].tail,
+                                      leaf_token(release_stamp[v], v));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    clear_past = 1'b1;
+    clear_order = 1'b1;
+    quiet_empty = 1'b1;
+    for (int c = 2; c <= LAST; c++) begin
+      clear_past &= credit_clear_time[c] <= fresh_ref;
+      for (int m = c; m <= LAST; m++) begin
+        if (in_subtree(m, c)) begin
+          if (credit_fifo[m].count != '0 && conforming[credit_fifo[m].head.venue]) begin
+            clear_order &= credit_fifo[m].head.key >= credit_clear_time[c];
+          end
+          if (credit_fifo[m].count == 2'd2 && conforming[credit_fifo[m].tail.venue]) begin
+            clear_order &= credit_fifo[m].tail.key >= credit_clear_time[c];
+          end
+          if (m != c && !credit_below_q[c]) begin
+            quiet_empty &= credit_fifo[m].count == '0;
+          end
+        end
+      end
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        if (in_subtree(NUM_VENUES + v, c) && unreleased[v] && conforming[v]) begin
+          clear_order &= release_stamp[v] >= credit_clear_time[c];
+          if (!credit_below_q[c]) begin
+            quiet_empty &= release_stamp[v] >= release_ref;
+          end
+        end
+      end
+    end
+  end
+
+  // Conforming tokens and candidates come after the last conforming grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      grant_seen <= 1'b0;
+    end else if (grant && credit_root_valid && conforming_next[grant_venue]) begin
+      grant_seen <= 1'b1;
+    end
+    if (grant && credit_root_valid && conforming_next[grant_venue]) begin
+      grant_last <= credit_tokens[1];
+    end
+  end
+
+  always_comb begin
+    after_grant = 1'b1;
+    if (grant_seen) begin
+      for (int n = 1; n <= LAST; n++) begin
+        if (credit_fifo[n].count != '0 && conforming[credit_fifo[n].head.venue]) begin
+          after_grant &= token_lt(grant_last, credit_fifo[n].head);
+        end
+        if (credit_fifo[n].count == 2'd2 && conforming[credit_fifo[n].tail.venue]) begin
+          after_grant &= token_lt(grant_last, credit_fifo[n].tail);
+        end
+      end
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        if (unreleased[v] && conforming[v]) begin
+          after_grant &= token_lt(grant_last, leaf_token(release_stamp[v], v));
+        end
+      end
+    end
+  end
+
+  a_keys_past :
+  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> keys_past)
+  else $error("a token in a tree is keyed at or after the delayed time");
+
+  a_fifo_order :
+  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> fifo_order)
+  else $error("a credit FIFO holds a later token ahead of a conforming one");
+
+  a_above_below :
+  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> above_below)
+  else $error("a token left a subtree ahead of an older conforming token");
+
+  a_clear_past :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_past)
+  else $error("a clear time lies ahead of the fresh time");
+
+  a_clear_order :
+  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> clear_order)
+  else $error("a conforming token is keyed before its subtree's clear time");
+
+  a_quiet_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> quiet_empty)
+  else $error("a subtree without a pending flag holds tokens or an old candidate");
+
+  a_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> after_grant)
+  else $error("a conforming token is older than the last conforming grant");
+
   // Order among conforming venues, from the popped heads
   logic head_conforming;
   logic order_seen;
@@ -232,7 +606,7 @@ module gz_sequencer_chk #(
   int isolation_bound;
 
   assign grant_other = grant && (!credit_root_valid || !conforming_next[grant_venue]);
-  assign isolation_bound = (TREE_LEVELS + 2) + (2 * TREE_LEVELS + 1) * nonconforming_count;
+  assign isolation_bound = (TREE_LEVELS + 2) + (2 * TREE_LEVELS + 2) * nonconforming_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -280,11 +654,26 @@ bind gz_sequencer gz_sequencer_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .time_ns(time_ns),
+    .release_time(release_time),
+    .fresh_time(fresh_time),
     .unreleased(unreleased),
     .backlogged(backlogged),
     .release_take(release_take),
     .pay(pay),
     .has_credit(has_credit),
+    .release_stamp(queue.release_stamp),
+    .credit_push_key(credit_leaf_push_key),
+    .spare_push_key(spare_leaf_push_key),
+    .credit_valid(u_credit_tree.valid),
+    .credit_tokens(u_credit_tree.tokens),
+    .credit_tail_key(u_credit_tree.tail_key),
+    .credit_pop(u_credit_tree.pop),
+    .credit_below(u_credit_tree.below),
+    .credit_clear_time(u_credit_tree.clear_time),
+    .spare_valid(u_spare_tree.valid),
+    .spare_tokens(u_spare_tree.tokens),
+    .spare_tail_key(u_spare_tree.tail_key),
+    .spare_pop(u_spare_tree.pop),
     .credit_root_valid(credit_root_valid),
     .credit_root_venue(credit_root_token.venue),
     .spare_root_valid(spare_root_valid),

@@ -1,16 +1,22 @@
-# Reachability of a conforming pair, an isolation wait of three grants and a
-# spare grant, within 13 cycles from reset.
+# Reachability, within 13 cycles from reset, of a conforming pair, a
+# conforming wait of three other grants, a spare grant and the release of an
+# entry refilled from the overflow path after that path has emptied. Time
+# is counted in 7 bits and registers without a reset start at zero, as in
+# the order check.
 
 [options]
 mode cover
 depth 13
+vcd_sim on
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang -DCHECK_COVER=1 gz_pkg.sv gz_config_if.sv gz_queue_if.sv gz_walk_if.sv gz_credit_if.sv gz_op_if.sv gz_seq_fifo.sv gz_seq_node.sv gz_seq_tree.sv gz_seq_credit.sv gz_seq_leaf.sv gz_issue.sv gz_sequencer.sv seq_formal.sv --top seq_formal
+read_slang -DCHECK_COVER=1 -G TIME_BITS=7 gz_pkg.sv gz_config_if.sv gz_queue_if.sv gz_walk_if.sv gz_credit_if.sv gz_op_if.sv gz_seq_fifo.sv gz_seq_node.sv gz_seq_tree.sv gz_seq_credit.sv gz_seq_leaf.sv gz_issue.sv gz_sequencer.sv gz_ingress_reserved.sv seq_formal.sv --top seq_formal
 prep -top seq_formal
+setundef -zero -init
+opt -fast
 
 [files]
 ../../rtl/gz_pkg.sv
@@ -26,4 +32,5 @@ prep -top seq_formal
 ../../rtl/gz_seq_leaf.sv
 ../../rtl/gz_issue.sv
 ../../rtl/gz_sequencer.sv
+../../rtl/gz_ingress_reserved.sv
 seq_formal.sv

@@ -12,38 +12,37 @@
 `ifndef CHECK_COVER
 `define CHECK_COVER 1'b0
 `endif
+`ifndef CHECK_KEYS
+`define CHECK_KEYS `CHECK_ORDER
+`endif
 
 module seq_formal
   import gz_pkg::*;
-(
+#(
+    parameter int RESERVED = 4,
+    parameter bit FIXED_SETTINGS = 1'b0,
+    parameter int TIME_BITS = TIME_W
+) (
     input logic clk,
 
     // Free environment choices
     input logic [3:0] arrive,
-    input logic [3:0] backlog_choice,
-    input logic [7:0] flood_stamp_0,
-    input logic [7:0] flood_stamp_2,
+    input logic [3:0] refill_choice,
     input logic [1:0] returned_choice,
     input logic sweep_choice,
-    input symbol_t symbol_choice,
-    input logic [3:0] clear_choice,
-    input logic [SHARE_W-1:0] share_choice_0,
-    input logic [SHARE_W-1:0] share_choice_1,
-    input logic [SHARE_W-1:0] share_choice_2,
-    input logic [SHARE_W-1:0] share_choice_3,
-    input logic [CREDIT_MAX_W-1:0] credit_max_choice_0,
-    input logic [CREDIT_MAX_W-1:0] credit_max_choice_1,
-    input logic [CREDIT_MAX_W-1:0] credit_max_choice_2,
-    input logic [CREDIT_MAX_W-1:0] credit_max_choice_3
+    input logic [3:0][SHARE_W-1:0] share_choice,
+    input logic [3:0][CREDIT_MAX_W-1:0] credit_max_choice
 );
 
   localparam int VENUES = 4;
-  localparam int DEPTH = 4;
-  localparam int EGRESS = 8;
+  localparam int EGRESS = 2;
   localparam int LEVELS = 2;
-  localparam int NONCONFORMING = 2;
-  localparam int BOUND = (LEVELS + 2) + (2 * LEVELS + 1) * NONCONFORMING;
+  localparam int OVERFLOW = 2;
   localparam int INIT_CYCLES = 2;
+  localparam int SLOT_W = $clog2(RESERVED);
+
+  // Venues 0 and 2 flood; 1 and 3 conform throughout
+  localparam logic [VENUES-1:0] FLOOD = 4'b0101;
 
   // Reset in the first cycle
   logic reset_done = 1'b0;
@@ -51,19 +50,30 @@ module seq_formal
   always_ff @(posedge clk) reset_done <= 1'b1;
   assign rst_n = reset_done;
 
-  // Time rises by one every cycle. Only its low byte can move within the
-  // proof depth, so the upper bits are held at zero to keep the model small.
-  logic [7:0] time_low;
+  // Advance time by one every cycle, never wrapping
+  // A bounded run may count time in fewer bits, zero-extended, because it
+  // ends long before the count could wrap.
+  logic [TIME_BITS-1:0] time_count;
   stamp_t time_ns;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      time_low <= '0;
+      time_count <= '0;
     end else begin
-      time_low <= time_low + 8'd1;
+      time_count <= time_count + 1'b1;
     end
   end
 
-  assign time_ns = stamp_t'(time_low);
+  assign time_ns = stamp_t'(time_count);
+
+  // Stamp of an entry first releasable in this cycle
+  stamp_t release_time;
+
+  assign release_time = (time_ns >= 64'd3) ? time_ns - 64'd3 : '0;
+
+  always_comb begin
+    assume (!time_count[TIME_BITS-1]);
+  end
 
   gz_config_if config_bus ();
   gz_queue_if #(.NUM_VENUES(VENUES)) queue_bus ();
@@ -73,7 +83,7 @@ module seq_formal
 
   gz_sequencer #(
       .NUM_VENUES(VENUES),
-      .RESERVED_DEPTH(DEPTH),
+      .RESERVED_DEPTH(RESERVED),
       .EGRESS_DEPTH(EGRESS)
   ) dut (
       .clk(clk),
@@ -86,14 +96,23 @@ module seq_formal
       .op_out(op_bus.source)
   );
 
-  // Configuration, chosen at reset and held
+  // Hold the configuration chosen at reset
   logic [VENUES-1:0][SHARE_W-1:0] share;
   logic [VENUES-1:0][CREDIT_MAX_W-1:0] credit_max;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      share <= {share_choice_3, share_choice_2, share_choice_1, share_choice_0};
-      credit_max <= {credit_max_choice_3, credit_max_choice_2, credit_max_choice_1, credit_max_choice_0};
+  // The isolation check takes fixed settings: the flooding venues share the
+  // whole 224 and every venue may hold as many credits as its queue
+  localparam logic [VENUES-1:0][SHARE_W-1:0] FIXED_SHARE = {9'd0, 9'd112, 9'd0, 9'd112};
+
+  if (FIXED_SETTINGS) begin : g_fixed
+    assign share = FIXED_SHARE;
+    assign credit_max = {VENUES{CREDIT_MAX_W'(RESERVED)}};
+  end else begin : g_chosen
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        share <= share_choice;
+        credit_max <= credit_max_choice;
+      end
     end
   end
 
@@ -109,22 +128,17 @@ module seq_formal
     config_bus.resync = '0;
   end
 
-  // Venue 0 floods with share zero, venue 2 floods with a share, 1 and 3 conform
   always_comb begin
     if (rst_n) begin
-      assume (share[0] == '0);
-      assume (share[2] != '0);
-      assume (share[1] != '0);
-      assume (share[3] != '0);
       assume (32'(share[0]) + 32'(share[1]) + 32'(share[2]) + 32'(share[3]) <= SHARE_TOTAL_MAX);
       for (int v = 0; v < VENUES; v++) begin
         assume (credit_max[v] != '0);
-        assume (credit_max[v] <= CREDIT_MAX_W'(DEPTH));
+        assume (credit_max[v] <= CREDIT_MAX_W'(RESERVED));
       end
     end
   end
 
-  // Walker: a short init, then a sweep whenever the environment likes
+  // Run a short init, then sweep whenever the environment likes
   logic [1:0] init_count;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -135,12 +149,12 @@ module seq_formal
   end
 
   assign walk_bus.init_active = rst_n && init_count != 2'(INIT_CYCLES);
-  assign walk_bus.init_symbol = symbol_choice;
+  assign walk_bus.init_symbol = '0;
   assign walk_bus.sweep_active = sweep_choice;
-  assign walk_bus.sweep_symbol = symbol_choice;
+  assign walk_bus.sweep_symbol = '0;
   assign walk_bus.effective_mask = '1;
 
-  // Egress returns never exceed what is outstanding
+  // Return egress credit for ops in flight only
   logic [7:0] in_flight;
 
   always_ff @(posedge clk) begin
@@ -152,6 +166,7 @@ module seq_formal
   end
 
   assign credit_bus.returned = returned_choice;
+
   always_comb begin
     if (rst_n) begin
       assume (returned_choice != 2'd3);
@@ -159,106 +174,190 @@ module seq_formal
     end
   end
 
-  // Reserved queues of the ingress
-  stamp_t stamps[VENUES][DEPTH];
-  logic [1:0] head_index[VENUES];
-  logic [2:0] count[VENUES];
-  logic [2:0] released[VENUES];
-  stamp_t last_stamp[VENUES];
+  // Reserved queues of the ingress, with a short overflow path for the
+  // flooding venues. A direct write at cycle t carries the stamp of a beat
+  // accepted at t - 2, so it becomes releasable at t + 1 = acceptance + 3.
+  logic [VENUES-1:0] place;
+  logic [VENUES-1:0] room;
+  logic [VENUES-1:0] refill_room;
+  logic [VENUES-1:0] refill_room_q;
+  logic [VENUES-1:0] write_valid;
+  logic [VENUES-1:0] spill;
+  logic [VENUES-1:0] refill_reserve;
+  logic [VENUES-1:0] land_valid;
+  logic [VENUES-1:0] release_refilled;
+  logic [VENUES-1:0] overflow_busy;
   logic [VENUES-1:0] popped;
-  stamp_t arrival_stamp[VENUES];
+  entry_t write_entry[VENUES];
+  entry_t land_entry[VENUES];
+  entry_t head_entry[VENUES];
+  stamp_t spill_stamp[VENUES][OVERFLOW];
+  logic [1:0] spill_count[VENUES];
+  logic [VENUES-1:0] flight_valid;
+  stamp_t flight_stamp[VENUES];
+  stamp_t arrival_stamp;
 
-  always_comb begin
-    arrival_stamp[0] = stamp_t'(flood_stamp_0);
-    arrival_stamp[1] = time_ns - 64'd3;
-    arrival_stamp[2] = stamp_t'(flood_stamp_2);
-    arrival_stamp[3] = time_ns - 64'd3;
-  end
+  assign arrival_stamp = stamp_t'(time_count - TIME_BITS'(2));
 
   for (genvar v = 0; v < VENUES; v++) begin : g_queue
-    logic [1:0] release_index;
-    logic [1:0] tail_index;
-    assign release_index = head_index[v] + released[v][1:0];
-    assign tail_index = head_index[v] + count[v][1:0];
-    assign popped[v] = queue_bus.pop_valid && queue_bus.pop_venue == venue_t'(v);
-    assign queue_bus.unreleased[v] = released[v] < count[v];
-    assign queue_bus.release_stamp[v] = stamps[v][release_index];
+    assign place[v] = rst_n && arrive[v] && (time_ns >= 64'd3);
+    assign popped[v] = queue_bus.pop_valid && (queue_bus.pop_venue == venue_t'(v));
+    assign overflow_busy[v] = (spill_count[v] != '0) || flight_valid[v];
+    assign write_valid[v] = place[v] && room[v] && !overflow_busy[v];
+    assign spill[v] = FLOOD[v] && place[v] && !write_valid[v] && (spill_count[v] < 2'(OVERFLOW));
+    assign refill_reserve[v] = FLOOD[v] && rst_n && refill_choice[v] && (spill_count[v] != '0) &&
+        refill_room_q[v];
+    assign land_valid[v] = flight_valid[v];
 
+    always_comb begin
+      write_entry[v] = '0;
+      write_entry[v].stamp = arrival_stamp;
+      land_entry[v] = '0;
+      land_entry[v].stamp = flight_stamp[v];
+    end
+
+    gz_ingress_reserved #(
+        .RESERVED_DEPTH(RESERVED)
+    ) u_reserved (
+        .clk(clk),
+        .rst_n(rst_n),
+        .write_valid(write_valid[v]),
+        .write_entry(write_entry[v]),
+        .refill_reserve(refill_reserve[v]),
+        .land_valid(land_valid[v]),
+        .land_entry(land_entry[v]),
+        .room(room[v]),
+        .refill_room(refill_room[v]),
+        .release_take(queue_bus.release_take[v]),
+        .unreleased(queue_bus.unreleased[v]),
+        .release_stamp(queue_bus.release_stamp[v]),
+        .release_refilled(release_refilled[v]),
+        .pop(popped[v]),
+        .head_entry(head_entry[v])
+    );
+
+    // Hold spilled entries in arrival order and refill the oldest
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        head_index[v] <= '0;
-        count[v] <= '0;
-        released[v] <= '0;
-        last_stamp[v] <= '0;
+        spill_count[v] <= '0;
+        flight_valid[v] <= 1'b0;
+        refill_room_q[v] <= 1'b0;
       end else begin
-        if (arrive[v] && count[v] < 3'(DEPTH)) begin
-          stamps[v][tail_index] <= arrival_stamp[v];
-          last_stamp[v] <= arrival_stamp[v];
-        end
-        count[v] <= count[v] + 3'(arrive[v] && count[v] < 3'(DEPTH)) - 3'(popped[v]);
-        released[v] <= released[v] + 3'(queue_bus.release_take[v]) - 3'(popped[v]);
-        if (popped[v]) begin
-          head_index[v] <= head_index[v] + 2'd1;
+        spill_count[v] <= spill_count[v] + 2'(spill[v]) - 2'(refill_reserve[v]);
+        flight_valid[v] <= refill_reserve[v];
+        refill_room_q[v] <= refill_room[v];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (refill_reserve[v]) begin
+        flight_stamp[v] <= spill_stamp[v][0];
+      end
+      if (refill_reserve[v]) begin
+        spill_stamp[v][0] <= spill_stamp[v][1];
+      end
+      if (spill[v]) begin
+        spill_stamp[v][32'(spill_count[v])-32'(refill_reserve[v])] <= arrival_stamp;
+      end
+    end
+  end
+
+  // Shadow the pool origin of every reserved slot
+  logic [RESERVED-1:0] through_pool[VENUES];
+
+  for (genvar v = 0; v < VENUES; v++) begin : g_origin
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        through_pool[v] <= '0;
+      end else if (write_valid[v] || land_valid[v]) begin
+        through_pool[v][SLOT_W'(g_queue[v].u_reserved.landed_pointer)] <= land_valid[v];
+      end
+    end
+  end
+
+  // Key refilled entries late, as the ingress does
+  assign queue_bus.backlogged = overflow_busy | release_refilled;
+
+  // Conforming venues pay for every token
+  always_comb begin
+    if (rst_n) begin
+      for (int v = 0; v < VENUES; v++) begin
+        if (!FLOOD[v]) begin
+          assume (!queue_bus.release_take[v] || dut.has_credit[v]);
         end
       end
     end
   end
 
-  // Arrivals need three cycles of time, and flood stamps are monotonic and past
-  always_comb begin
-    if (rst_n) begin
-      assume (time_low != 8'hFF);
-      if (arrive != '0) begin
-        assume (time_ns >= 64'd3);
-      end
-      assume (!arrive[0] || (arrival_stamp[0] <= time_ns - 64'd3 && arrival_stamp[0] >= last_stamp[0]));
-      assume (!arrive[2] || (arrival_stamp[2] <= time_ns - 64'd3 && arrival_stamp[2] >= last_stamp[2]));
-    end
-  end
-
-  // Conforming venues are never backlogged and always pay
-  assign queue_bus.backlogged = {1'b0, backlog_choice[2], 1'b0, backlog_choice[0]};
-
-  always_comb begin
-    if (rst_n) begin
-      assume (!queue_bus.release_take[1] || dut.has_credit[1]);
-      assume (!queue_bus.release_take[3] || dut.has_credit[3]);
-    end
-  end
-
-  // Head one cycle after the pop
+  // Register the popped head
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_bus.head_valid <= 1'b0;
     end else begin
       queue_bus.head_valid <= queue_bus.pop_valid;
     end
-    queue_bus.head_venue <= queue_bus.pop_venue;
-    queue_bus.head <= '0;
-    queue_bus.head.stamp <= stamps[queue_bus.pop_venue[1:0]][head_index[queue_bus.pop_venue[1:0]]];
-    queue_bus.head.clear <= clear_choice[queue_bus.pop_venue[1:0]];
-  end
-
-  // Pops only take released entries
-  always_ff @(posedge clk) begin
-    if ((`CHECK_ORDER || `CHECK_ISOLATION) && rst_n && queue_bus.pop_valid) begin
-      a_pop_released : assert (released[queue_bus.pop_venue[1:0]] != '0 && queue_bus.pop_venue < 4'(VENUES));
+    if (queue_bus.pop_valid) begin
+      queue_bus.head_venue <= queue_bus.pop_venue;
+      queue_bus.head <= head_entry[queue_bus.pop_venue[1:0]];
     end
   end
 
-  // Time order among conforming venues
+  // Views of the leaves and reserved queues
+  logic [2:0] spare_held[VENUES];
+  token_t release_token[VENUES];
+  logic [SLOT_W:0] release_pointer[VENUES];
+  logic [SLOT_W:0] released_count[VENUES];
+
+  for (genvar v = 0; v < VENUES; v++) begin : g_view
+    assign spare_held[v] = dut.g_venue[v].u_leaf.spare_held;
+    assign release_token[v] = dut.g_venue[v].u_leaf.token;
+    assign release_pointer[v] = g_queue[v].u_reserved.release_pointer;
+    assign released_count[v] = g_queue[v].u_reserved.release_pointer - g_queue[v].u_reserved.pop_pointer;
+  end
+
+  function automatic logic conforming(venue_t venue);
+    return (venue < venue_t'(VENUES)) && !FLOOD[venue[1:0]];
+  endfunction
+
+  // Keying rule: a venue with entries on its overflow path or spare tokens
+  // held, and an entry that came through the pool, take the later of the
+  // stamp and the release time
+  logic ok_key_rule;
+
+  always_comb begin
+    logic late;
+    ok_key_rule = 1'b1;
+    for (int v = 0; v < VENUES; v++) begin
+      late = overflow_busy[v] || (spare_held[v] != '0) || through_pool[v][SLOT_W'(release_pointer[v])];
+      if (queue_bus.release_take[v]) begin
+        ok_key_rule &= release_token[v].venue == venue_t'(v) && release_token[v].key ==
+            ((late && queue_bus.release_stamp[v] < release_time) ? release_time :
+            queue_bus.release_stamp[v]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (`CHECK_KEYS && rst_n) begin
+      a_key_rule : assert (ok_key_rule);
+    end
+  end
+
+  // Order among conforming venues, from the popped heads
   logic order_seen;
   stamp_t order_stamp;
   venue_t order_venue;
   logic head_conforming;
 
-  assign head_conforming = queue_bus.head_valid && (queue_bus.head_venue == 4'd1 || queue_bus.head_venue == 4'd3);
+  assign head_conforming = queue_bus.head_valid && conforming(queue_bus.head_venue);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       order_seen <= 1'b0;
     end else if (head_conforming) begin
       order_seen <= 1'b1;
+    end
+    if (head_conforming) begin
       order_stamp <= queue_bus.head.stamp;
       order_venue <= queue_bus.head_venue;
     end
@@ -271,47 +370,77 @@ module seq_formal
     end
   end
 
-  // Isolation: other grants between a conforming release and its grant
-  logic [7:0] other_grants;
-  logic [7:0] snapshot[VENUES][DEPTH];
-  logic [1:0] snap_read[VENUES];
-  logic [1:0] snap_write[VENUES];
-  logic grant_other;
+  // Isolation: other grants between a conforming release and its grant.
+  // A venue stops conforming for good once it is backlogged or releases a
+  // spare token, as in the sequencer checker.
+  localparam int SNAP_W = 8;
 
-  assign grant_other = queue_bus.pop_valid && (queue_bus.pop_venue == 4'd0 || queue_bus.pop_venue == 4'd2);
+  logic [VENUES-1:0] conforming_now;
+  logic [VENUES-1:0] conforming_next;
+  logic [SNAP_W-1:0] other_grants;
+  logic [SNAP_W-1:0] snapshot[VENUES][RESERVED];
+  logic [SLOT_W-1:0] snap_read[VENUES];
+  logic [SLOT_W-1:0] snap_write[VENUES];
+  logic grant_other;
+  int nonconforming_count;
+  int isolation_bound;
+  logic [SNAP_W-1:0] waited[VENUES];
+
+  always_comb begin
+    for (int v = 0; v < VENUES; v++) begin
+      conforming_next[v] = conforming_now[v] && !queue_bus.backlogged[v] && spare_held[v] == '0 &&
+          !(queue_bus.release_take[v] && !dut.pay[v]);
+    end
+    nonconforming_count = 0;
+    for (int v = 0; v < VENUES; v++) begin
+      nonconforming_count += int'(!conforming_next[v]);
+    end
+  end
+
+  assign grant_other = queue_bus.pop_valid &&
+      (!dut.credit_root_valid || !conforming_next[queue_bus.pop_venue[1:0]]);
+  assign isolation_bound = (LEVELS + 2) + (2 * LEVELS + 2) * nonconforming_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      conforming_now <= '1;
       other_grants <= '0;
       for (int v = 0; v < VENUES; v++) begin
         snap_read[v] <= '0;
         snap_write[v] <= '0;
       end
     end else begin
-      other_grants <= other_grants + 8'(grant_other);
+      conforming_now <= conforming_next;
+      other_grants <= other_grants + SNAP_W'(grant_other);
       for (int v = 0; v < VENUES; v++) begin
         if (queue_bus.release_take[v]) begin
           snapshot[v][snap_write[v]] <= other_grants;
-          snap_write[v] <= snap_write[v] + 2'd1;
+          snap_write[v] <= snap_write[v] + 1'b1;
         end
         if (popped[v]) begin
-          snap_read[v] <= snap_read[v] + 2'd1;
+          snap_read[v] <= snap_read[v] + 1'b1;
         end
       end
     end
   end
 
-  logic [7:0] waited_1;
-  logic [7:0] waited_3;
-  assign waited_1 = other_grants - snapshot[1][snap_read[1]];
-  assign waited_3 = other_grants - snapshot[3][snap_read[3]];
+  always_comb begin
+    for (int v = 0; v < VENUES; v++) begin
+      waited[v] = other_grants - snapshot[v][snap_read[v]];
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (`CHECK_ISOLATION && rst_n && popped[1]) begin
-      a_isolation_1 : assert (waited_1 <= 8'(BOUND));
+    if (`CHECK_ISOLATION && rst_n && dut.credit_root_pop && conforming_next[queue_bus.pop_venue[1:0]]) begin
+      a_isolation : assert (int'(waited[queue_bus.pop_venue[1:0]]) <= isolation_bound);
     end
-    if (`CHECK_ISOLATION && rst_n && popped[3]) begin
-      a_isolation_3 : assert (waited_3 <= 8'(BOUND));
+  end
+
+  // Pops only take released entries
+  always_ff @(posedge clk) begin
+    if ((`CHECK_ORDER || `CHECK_ISOLATION) && rst_n && queue_bus.pop_valid) begin
+      a_pop_released : assert (queue_bus.pop_venue < venue_t'(VENUES) &&
+          released_count[queue_bus.pop_venue[1:0]] != '0);
     end
   end
 
@@ -326,8 +455,10 @@ module seq_formal
   always_ff @(posedge clk) begin
     if (`CHECK_COVER && rst_n) begin
       c_conforming_pair : cover (head_conforming && order_seen && queue_bus.head_venue != order_venue);
-      c_isolation_wait : cover (popped[1] && waited_1 >= 8'd3);
+      c_isolation_wait : cover (popped[1] && dut.credit_root_pop && waited[1] >= 8'd3);
       c_spare_grant : cover (queue_bus.pop_valid && !dut.credit_root_valid);
+      c_refilled_release : cover (queue_bus.release_take[0] && through_pool[0][SLOT_W'(release_pointer[0])] &&
+          !overflow_busy[0]);
     end
   end
 

@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+# Planted faults against the sequencer proofs
+
+import argparse
+import concurrent.futures
+import csv
+import pathlib
+import re
+import shutil
+import subprocess
+import sys
+import time
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).resolve().parent / "planted.tsv"
+WORK = ROOT / "build" / "planted"
+COPY = ["rtl", "formal"]
+RUN_TIMEOUT = 1200
+
+
+def read_table() -> list[dict]:
+    # Skip the comment line above the header
+    lines = [line for line in TABLE.read_text().splitlines() if line and not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def run(row: dict) -> tuple[bool, str, float]:
+    # Apply the fault to a copy of the tree
+    start = time.monotonic()
+    tree = WORK / row["id"]
+    shutil.rmtree(tree, ignore_errors=True)
+    tree.mkdir(parents=True)
+    for name in COPY:
+        shutil.copytree(ROOT / name, tree / name, ignore=shutil.ignore_patterns("__pycache__"))
+    target = tree / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(matches) != 1:
+        return False, f"the old line occurs {len(matches)} times in {row['file']}", 0.0
+    number = matches[0]
+    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+
+    # Run the proof on the copy as a bounded check from reset, with an engine
+    # that writes the trace of a caught fault
+    sby = tree / row["proof"]
+    text = sby.read_text()
+    text = re.sub(r"(?m)^mode .*$", f"mode {row['mode']}", text)
+    text = re.sub(r"(?m)^depth .*$", f"depth {row['depth']}", text)
+    text = re.sub(r"(?m)^(smtbmc \w+|abc \w+)$", "smtbmc yices", text)
+    text = text.replace("read_slang ", f"read_slang {row['options']} ".replace("  ", " "), 1)
+    sby.write_text(text)
+    try:
+        result = subprocess.run(["sby", "-f", "-d", str(tree / "run"), sby.name], cwd=sby.parent,
+                                capture_output=True, text=True, timeout=RUN_TIMEOUT)
+    except subprocess.TimeoutExpired:
+        return False, f"no result within {RUN_TIMEOUT} s", time.monotonic() - start
+    elapsed = time.monotonic() - start
+    status_file = tree / "run" / "status"
+    status = status_file.read_text().split()[0] if status_file.exists() and status_file.read_text().split() else "ERROR"
+    failed = sorted(set(re.findall(r"Assert failed in \S+: (\w+)", result.stdout)) |
+                    set(re.findall(r"failed assertion \S+?\.(\w+) at", result.stdout)))
+    if status != "FAIL":
+        return False, f"proof status {status}, the fault was not caught", elapsed
+    if row["caught_by"] not in failed:
+        return False, f"failed on {' '.join(failed) or 'no named assertion'}, not on {row['caught_by']}", elapsed
+    step = re.findall(r"failed assertion \S+ at \S+ step (\d+)", result.stdout)
+    where = f" in step {step[0]}" if step else ""
+    return True, f"caught by {' '.join(failed)}{where}", elapsed
+
+
+def main() -> int:
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--ids", default="", help="rows to run, separated by commas")
+    parser.add_argument("--jobs", type=int, default=2)
+    args = parser.parse_args()
+
+    rows = read_table()
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
+    if not rows:
+        print("planted: no rows")
+        return 1
+    print(f"planted: {len(rows)} deliberate test bugs", flush=True)
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, (ok, detail, elapsed) in zip(rows, pool.map(run, rows)):
+            failed += not ok
+            print(f"{'PASS' if ok else 'FAIL'}  {row['id']} {row['review']:<5} {row['proof']:<32} "
+                  f"{detail} ({elapsed:.0f} s)", flush=True)
+    print(f"{len(rows) - failed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
