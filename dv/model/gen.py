@@ -556,7 +556,7 @@ def commit_pending_clears(case):
         case.read(first + 1200, gz.REG_STATUS, 0x0, 0x2)
 
 
-@case(NBBO, "rules")
+@case(BOTH, "rules")
 def commit_pending_held(case):
     # Hold egress so published beats of epoch 0 wait in the block across a
     # commit; the sweep that the commit starts must not clear the bit early
@@ -830,6 +830,54 @@ def pool_flood_pairs(case):
     case.checks.append("FINAL")
 
 
+REFILL_VENUE = 3
+REFILL_CONFORMING = (2, 9, 12)
+REFILL_FILLERS = (4, 5, 6, 7, 8, 10, 11, 13, 14, 15)
+
+
+@case(BOTH, "rules")
+def refill_released_late(case):
+    # The backlogged venue holds credit tokens only, so that its last refilled
+    # entries would keep their old stamps as keys if they were keyed by the
+    # state of the overflow path at release.
+    share = {v: 0 for v in range(gz.NUM_VENUES)}
+    share[REFILL_VENUE] = 160
+    for venue in REFILL_CONFORMING:
+        share[venue] = 20
+    case.configure(0, share=share, credit_max={REFILL_VENUE: 16})
+
+    for episode in range(6):
+        base = 200 + 1500 * episode
+        symbol = 1000 + 400 * episode
+
+        # Hold egress and fill its path from venues that take spare slots only
+        case.ready(base, 0)
+        for k in range(8):
+            for venue in REFILL_FILLERS:
+                case.update(base + 20 + k, venue, symbol, 10_000 + k, 10, 10_010, 10)
+                symbol += 1
+
+        # Store a backlog that spills into the pool and refills once egress runs
+        pooled = 2 + episode
+        for k in range(gz.RESERVED_DEPTH + pooled):
+            case.update(base + 150 + k, REFILL_VENUE, symbol, 10_000 + k, 20, 10_100, 20)
+            symbol += 1
+        case.ready(base + 300, 1)
+
+        # Offer conforming entries, younger than the backlog, through its drain
+        for venue_index, venue in enumerate(REFILL_CONFORMING):
+            for cycle in range(base + 305 + episode + 5 * venue_index, base + 1400, 16):
+                case.update(cycle, venue, symbol, 10_000, 30, 10_010, 30)
+                symbol += 1
+
+    case.read_counters(200 + 1500 * 6 + 300)
+    conforming = sum(1 << v for v in REFILL_CONFORMING)
+    case.checks.append("CONFORMING %04x" % conforming)
+    case.checks.append("EVERY %04x" % (conforming | 1 << REFILL_VENUE))
+    case.checks.append("NODROP")
+    case.checks.append("FINAL")
+
+
 @case(BOTH, "rules")
 def isolation_during_sweep(case):
     isolation(case, True)
@@ -981,6 +1029,574 @@ def epoch_mask_tie_commits(case):
             case.read(cycle, gz.REG_STATUS)
     case.read_status_every(first + 700, 9_000, 200)
     case.read_counters(9_300)
+    case.checks.append("FINAL")
+
+
+# Winners and ties
+
+@case(BOTH, "exact")
+def every_venue_wins(case):
+    cycle = 100
+    for venue in range(gz.NUM_VENUES):
+        symbol = 1100 + venue
+        rivals = ((venue + 5) % gz.NUM_VENUES, (venue + 11) % gz.NUM_VENUES)
+
+        # Take the bid, then both sides
+        for rival in rivals:
+            case.update(cycle, rival, symbol, 10_000, 40, 10_010, 40)
+            cycle += 2
+        case.update(cycle + 20, venue, symbol, 10_001, 30, 10_012, 30)
+        case.update(cycle + 40, venue, symbol, 10_001, 30, 10_009, 30)
+
+        # Hand the bid back
+        case.update(cycle + 60, rivals[1], symbol, 10_002, 40, 10_010, 40)
+        cycle += 80
+
+
+def root_ties(case, tie_rule):
+    # Rank the upper venues first, so that a rank decision differs from the venue fallback.
+    # Venues 1 and 14 get the best ranks, so that only time can make venue 14 win its tie.
+    rank = {v: gz.NUM_VENUES - 1 - v for v in range(gz.NUM_VENUES)}
+    rank[7] = rank[8] = 7
+    rank[1] = 0
+    rank[14] = 1
+    case.configure(0, tie_rule=tie_rule, rank=rank)
+
+    # Decide by size
+    case.update(200, 3, 1200, 10_000, 100, 10_005, 300)
+    case.update(204, 12, 1200, 10_000, 200, 10_005, 150)
+
+    # Decide by time
+    case.update(240, 14, 1201, 10_000, 100, 10_005, 100)
+    case.update(244, 1, 1201, 10_000, 100, 10_005, 100)
+
+    # Decide a full tie by rank
+    case.update(280, 0, 1202, 10_000, 100, 10_005, 100)
+    case.update(280, 15, 1202, 10_000, 100, 10_005, 100)
+
+    # Decide by rank or size
+    case.update(320, 2, 1203, 10_000, 300, 10_005, 300)
+    case.update(320, 13, 1203, 10_000, 100, 10_005, 100)
+
+    # Fall back to the venue
+    case.update(360, 7, 1204, 10_000, 100, 10_005, 100)
+    case.update(360, 8, 1204, 10_000, 100, 10_005, 100)
+
+    # Clear each winner
+    for cycle, venue, symbol in ((400, 12, 1200), (420, 14, 1201), (440, 15, 1202), (460, 8, 1204)):
+        case.clear(cycle, venue, symbol)
+        case.update(cycle + 100, venue, symbol, 10_000, 100, 10_005, 100)
+
+
+@case(NBBO, "exact")
+def tie_at_root_size_time(case):
+    root_ties(case, gz.TIE_SIZE_TIME_RANK)
+
+
+@case(NBBO, "exact")
+def tie_at_root_time(case):
+    root_ties(case, gz.TIE_TIME_RANK)
+
+
+@case(BOTH, "exact")
+def winner_zero_sizes(case):
+    case.update(20, 4, 1250, 10_000, 10, 10_010, 10)
+    case.update(21, 9, 1250, 10_001, 20, 10_008, 20)
+
+    # Zero the winner's sides
+    case.update(100, 9, 1250, 10_001, 0, 10_008, 20)
+    case.update(140, 9, 1250, 10_001, 0, 10_008, 0)
+    case.update(180, 4, 1250, 10_000, 0, 10_010, 0)
+    case.update(220, 9, 1250, 10_001, 20, 10_008, 20)
+
+
+@case(BOTH, "exact")
+def extreme_fields(case):
+    top = (1 << 32) - 1
+    most = (1 << 24) - 1
+
+    # Sum 16 of the largest sizes
+    for venue in range(gz.NUM_VENUES):
+        case.update(20 + venue, venue, 1600, top - 1, most, top, most)
+
+    # Lock at price zero
+    case.update(100, 3, 1601, 0, 1, 1, 1)
+    case.update(120, 4, 1601, 0, 0, 0, 5)
+    case.clear(160, 3, 1601)
+
+    # Tie at the largest prices
+    case.update(200, 9, 1602, top - 1, 1, top, 1)
+    case.update(220, 10, 1602, 1, most, top, most)
+    case.update(240, 11, 1602, 1, 1, 2, 1)
+    case.clear(280, 9, 1602)
+
+
+@case(BOTH, "exact")
+def same_symbol_far(case):
+    # Space ops 9 to 24 cycles apart
+    cycle = 100
+    for delta in range(9, 25):
+        for venues in ((1, 2), (13, 6)):
+            symbol = 1320 + delta % 4
+            case.update(cycle, venues[0], symbol, 10_000, 10 + delta, 10_010, 10)
+            case.update(cycle + delta, venues[1], symbol, 10_000, 10 + delta, 10_009, 20 + delta)
+            cycle += delta + 60
+        for k, venue in enumerate((3, 9, 14, 4)):
+            case.update(cycle + delta * k, venue, 1330, 10_000 + k, 10, 10_010 - k, 10)
+        cycle += 4 * delta + 60
+
+
+# Ingress checks in one run
+
+@case(BOTH, "exact")
+def ingress_checks(case):
+    # Reject each reason once
+    case.update(20, 5, case.num_symbols, 10_000, 10, 10_010, 10)
+    case.update(40, 4, 1300, 10_001, 10, 10_000, 10)
+    case.update(60, 2, 1301, 10_000, 10, 10_010, 10, sequence=5)
+    case.update(80, 2, 1301, 10_001, 10, 10_010, 10, sequence=6)
+    case.update(100, 2, 1301, 10_009, 10, 10_010, 10, sequence=4)
+
+    # Mark a sequence gap
+    case.update(120, 1, 1302, 10_000, 10, 10_010, 10, sequence=10)
+    case.update(140, 1, 1302, 10_000, 10, 10_010, 10, sequence=12)
+    case.read(200, gz.REG_GAP, 0x2, 0xFFFFFFFF)
+    case.write(210, gz.REG_GAP, 0x2)
+
+    # Send heartbeats with fields
+    case.heartbeat(240, 6, sequence=77, symbol=1303, bid_price=10_001, bid_size=5, ask_price=10_000,
+                   ask_size=5)
+    case.beat(260, 6, gz.encode_record(1303, 0, clear=True, heartbeat=True))
+    case.update(280, 6, 1303, 10_000, 10, 10_010, 10, sequence=1)
+
+    # Restart through RESYNC
+    case.update(300, 3, 1304, 10_000, 10, 10_010, 10, sequence=100)
+    case.update(320, 3, 1304, 10_001, 10, 10_010, 10, sequence=1)
+    case.write(400, gz.REG_RESYNC, 0x8)
+    case.read(450, gz.REG_RESYNC, 0x8, 0xFFFFFFFF)
+
+    # Keep the request past a heartbeat
+    case.heartbeat(470, 3, sequence=1)
+    case.read(490, gz.REG_RESYNC, 0x8, 0xFFFFFFFF)
+    case.update(500, 3, 1304, 10_002, 10, 10_010, 10, sequence=1)
+    case.update(520, 3, 1304, 10_003, 10, 10_010, 10, sequence=2)
+    case.read(600, gz.REG_RESYNC, 0x0, 0xFFFFFFFF)
+
+    # Take the request with a rejected record
+    case.update(700, 9, 1305, 10_000, 10, 10_010, 10, sequence=50)
+    case.write(720, gz.REG_RESYNC, 1 << 9)
+    case.update(800, 9, case.num_symbols + 1, 10_000, 10, 10_010, 10, sequence=5)
+    case.update(820, 9, 1305, 10_001, 10, 10_010, 10, sequence=7)
+    case.read(900, gz.REG_GAP, 1 << 9, 0xFFFFFFFF)
+
+    # Clear GAP through its byte strobes
+    case.write(950, gz.REG_GAP, 0xFFFF, strb=0x1)
+    case.read(1000, gz.REG_GAP, 1 << 9, 0xFFFFFFFF)
+    case.write(1050, gz.REG_GAP, 0xFFFF, strb=0x2)
+    case.read(1100, gz.REG_GAP, 0, 0xFFFFFFFF)
+
+
+# Credit, pool and egress corners
+
+def fill_egress_path(case, start, count=150):
+    """Hold egress and let venue 0 fill the egress path with beats that publish."""
+    case.ready(0, 0)
+    for k in range(count):
+        case.update(start + k, 0, k, 10_000, 1 + k, 10_010, 1)
+
+
+@case(BOTH, "rules")
+def spare_slot_service(case):
+    # Venue 2 pays its one credit for its first record and then takes spare slots only.
+    # Venue 3 has a cap of zero, so it never holds a credit.
+    case.configure(0, share={2: 0}, credit_max={2: 1, 3: 0})
+    conforming = 0xFFFF & ~(1 << 2 | 1 << 3)
+    for k in range(24):
+        case.update(300 + k, 2, 1400 + k, 10_000 + k, 10, 10_100 + k, 10)
+    for k in range(8):
+        case.update(302 + 2 * k, 3, 1440 + k, 10_000 + k, 10, 10_100 + k, 10)
+
+    # Add competing credit tokens
+    for venue in range(4, 12):
+        for k in range(6):
+            case.update(300 + 3 * k + venue % 3, venue, 1500 + 8 * venue + k, 10_000 + k, 10, 10_100, 10)
+
+    # Send from venue 2 alone
+    for k in range(12):
+        case.update(2000 + k, 2, 1700 + k, 10_000 + k, 10, 10_100 + k, 10)
+    case.read_counters(2400)
+    case.checks.append("CONFORMING %04x" % conforming)
+    case.checks.append("EVERY ffff")
+    case.checks.append("NODROP")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def spill_contention(case):
+    fill_egress_path(case, 100)
+    senders = range(1, gz.NUM_VENUES)
+
+    # Spill from every venue at once
+    for k in range(gz.RESERVED_DEPTH):
+        for venue in senders:
+            case.update(400 + k, venue, 2048 + 64 * venue + k, 10_000, 1 + k, 10_010, 1)
+    for round_number in range(8):
+        for venue in senders:
+            k = gz.RESERVED_DEPTH + round_number
+            case.update(600 + 20 * round_number, venue, 2048 + 64 * venue + k, 10_000, 1 + k, 10_010, 1)
+
+    # Send three more while every spill register waits. With one pool write slot per cycle,
+    # at most four of these 45 find their spill register written, and the rest are dropped.
+    for k in range(4):
+        for venue in senders:
+            index = gz.RESERVED_DEPTH + 8 + k
+            case.update(800 + k, venue, 2048 + 64 * venue + index, 10_000, 1 + index, 10_010, 1)
+    case.read_counters(900)
+    case.ready(1000, 1)
+
+    # Send the gap-marked records
+    for venue in senders:
+        case.update(2000 + venue, venue, 2048 + 64 * venue + 40, 10_000, 100, 10_010, 1)
+    case.read_counters(2300)
+    case.checks.append("EVERY fffe")
+    case.checks.append("DROPSUM fffe 41 45")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def spill_round_robin(case):
+    # Venues 1 to 14 spill in every cycle and venue 15 once in 17 cycles. Round-robin pool
+    # write slots serve venue 15 within 16 cycles, so it never drops while the pool has room.
+    limits = {v: 30 for v in range(1, 15)}
+    limits[0] = 0
+    limits[15] = 100
+    case.configure(0, pool_limit=limits)
+    fill_egress_path(case, 100)
+    index = [0] * gz.NUM_VENUES
+
+    def send(cycle, venue):
+        case.update(cycle, venue, 2048 + 420 * (venue - 1) + index[venue], 10_000, 1, 10_010, 1)
+        index[venue] += 1
+
+    for k in range(gz.RESERVED_DEPTH):
+        for venue in range(1, gz.NUM_VENUES):
+            send(400 + k, venue)
+    for cycle in range(600, 1000):
+        for venue in range(1, 15):
+            send(cycle, venue)
+        if (cycle - 600) % 17 == 0:
+            send(cycle, 15)
+    case.read_counters(1100)
+    case.ready(1200, 1)
+    case.read_counters(2500)
+    case.checks.append("DROPS 15 0")
+    case.checks.append("EVERY fffe")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def pool_drain_steps(case):
+    # Fill the egress path and pool share
+    case.ready(0, 0)
+    index = 0
+    for cycle in range(100, 240):
+        case.update(cycle, 3, 3000 + index, 10_000, 1 + index, 10_010, 1)
+        index += 1
+
+    # Skip one arrival in eleven while egress drains, so the pool list shortens by one entry
+    # at each step and stays at every length down to zero for ten cycles
+    case.ready(400, 1)
+    for cycle in range(400, 400 + 11 * 40):
+        if (cycle - 400) % 11 != 10:
+            case.update(cycle, 3, 3000 + index, 10_000, 1 + index % 900, 10_010, 1)
+            index += 1
+    case.read_counters(1200)
+    case.checks.append("EVERY 0008")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def egress_credit_stop(case):
+    # Stop issue with suppressed ops waiting
+    case.ready(0, 0)
+    for venue in range(1, 5):
+        for k in range(40):
+            cycle = 100 + 4 * k + venue
+            symbol = 1800 + 16 * venue + k // 2
+            case.update(cycle, venue, symbol, 10_000 + k // 2, 10, 10_100, 10)
+
+    # Free one beat at a time
+    for cycle in range(600, 700, 5):
+        case.ready(cycle, 1)
+        case.ready(cycle + 1, 0)
+    case.ready(900, 1)
+    case.read_counters(1300)
+    case.checks.append("NODROP")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def pool_full_release(case):
+    # Fill the whole pool
+    limits = {v: 100 for v in range(1, gz.NUM_VENUES)}
+    limits[0] = 0
+    case.configure(0, pool_limit=limits)
+    fill_egress_path(case, 100)
+    senders = range(1, gz.NUM_VENUES)
+    index = [0] * gz.NUM_VENUES
+    for k in range(60):
+        for slot, venue in enumerate(senders):
+            case.update(600 + 20 * k + slot, venue, 2048 + 400 * (venue - 1) + index[venue], 10_000, 1,
+                        10_010, 1)
+            index[venue] += 1
+
+    # Keep it full past the release
+    case.ready(1900, 1)
+    for cycle in range(1900, 2900):
+        for venue in {1 + cycle % 15, 1 + (cycle + 7) % 15} if cycle % 3 else {1 + cycle % 15}:
+            case.update(cycle, venue, 2048 + 400 * (venue - 1) + index[venue], 10_000, 1, 10_010, 1)
+            index[venue] += 1
+    case.read_counters(4000)
+    case.checks.append("EVERY fffe")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def pool_limit_lowered(case):
+    # Park 20 entries, then lower the limit to 4
+    fill_egress_path(case, 100)
+    for k in range(36):
+        case.update(600 + 20 * k, 5, 4000 + k, 10_000, 1 + k, 10_010, 1)
+    case.configure(1400, pool_limit={5: 4})
+    for k in range(10):
+        case.update(1500 + 20 * k, 5, 4100 + k, 10_000, 1 + k, 10_010, 1)
+    case.read_counters(1800)
+    case.ready(2000, 1)
+    case.update(3000, 5, 4200, 10_000, 1, 10_010, 1)
+    case.read_counters(3300)
+    base = gz.COUNTER_BASE + gz.COUNTER_STRIDE * 5
+    case.regs += [(base + gz.CNT_ACCEPTED, 37), (base + gz.CNT_DROPPED, 10), (base + gz.CNT_MAX_DEPTH, 36)]
+    case.checks.append("DROPS 5 10")
+    case.checks.append("EVERY 0020")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def stale_refresh_by_drop(case):
+    # Keep venue 7 fresh by drops
+    timeout = 4000
+    case.configure(0, stale_timeout=timeout)
+    fill_egress_path(case, 100)
+
+    # Check that every venue starts fresh from the last init op
+    for cycle in (40, 90):
+        case.read(cycle, gz.REG_STALE, 0x0000, 0xFFFF)
+    for venue in range(gz.NUM_VENUES):
+        if venue != 7:
+            for cycle in range(300 + venue, 7000, 500):
+                case.heartbeat(cycle, venue)
+    for k in range(60):
+        case.update(300 + 5 * k, 7, 4300 + k, 10_000, 1 + k, 10_010, 1)
+    for k in range(12):
+        case.update(1000 + 500 * k, 7, 4400 + k, 10_000, 1 + k, 10_010, 1)
+    for cycle in range(1100, 7000, 250):
+        case.read(cycle, gz.REG_STALE, 0x0000, 0x0080)
+    case.ready(7000, 1)
+    case.read_counters(7500)
+    case.configure(7600, stale_timeout=0)
+    case.checks.append("EVERY 0080")
+
+
+@case(BOTH, "rules")
+def random_everything(case):
+    rng = case.rng
+    stop = 14_000
+    rates = [0.5] + [rng.choice((0.01, 0.03, 0.06)) for _ in range(1, gz.NUM_VENUES)]
+    quiet = 12
+    restart = 6
+    restarted = False
+    for cycle in range(100, stop):
+        for venue in range(gz.NUM_VENUES):
+            if venue == 0 and not 3_000 <= cycle < 5_000 and not 9_000 <= cycle < 10_000:
+                continue
+            if venue == quiet and cycle >= 3_000:
+                continue
+
+            # Keep venue 6 quiet around its RESYNC, because the expected REJECTED count takes the
+            # request from 50 cycles after the write.
+            if venue == restart and 7_250 <= cycle < 7_400:
+                continue
+            if rng.random() >= rates[venue]:
+                continue
+            symbol = rng.randrange(96)
+            kind = rng.random()
+
+            # Restart venue 6's numbering
+            if venue == restart and cycle >= 7_000 and not restarted:
+                case.sequence[venue] = 1
+                restarted = True
+            if kind < 0.05:
+                case.heartbeat(cycle, venue)
+            elif kind < 0.13:
+                case.clear(cycle, venue, symbol)
+            elif kind < 0.16:
+                case.update(cycle, venue, case.num_symbols + symbol, 10_000, 10, 10_010, 10)
+            elif kind < 0.19:
+                case.update(cycle, venue, symbol, 10_010, 10, 10_000, 10)
+            elif kind < 0.22:
+                case.beat(cycle, venue, gz.encode_record(symbol, case.sequence[venue] - 2, 10_000, 10_010, 10, 10))
+            elif kind < 0.25:
+                case.sequence[venue] += 2
+                case.random_quote(cycle, venue, symbol, spread=6)
+            else:
+                case.random_quote(cycle, venue, symbol, spread=6)
+    case.write(7_300, gz.REG_RESYNC, 1 << restart)
+    case.heartbeat(stop + 100, quiet)
+
+    # Add backpressure, halts and commits
+    case.ready_random(2_000, 60, rng.randrange(1000))
+    case.ready(6_000, 1)
+    case.ready_random(9_000, 30, rng.randrange(1000))
+    case.ready(9_600, 1)
+    for cycle in (1_500, 4_200, 8_800):
+        case.write(cycle, gz.REG_HALT, 1 << rng.randrange(1, 16) | 1 << rng.randrange(1, 16))
+    case.write(11_000, gz.REG_HALT, 0)
+    for cycle in (2_500, 5_500, 5_530, 10_500):
+        shares = [rng.randrange(0, 15) for _ in range(gz.NUM_VENUES)]
+        rank = list(range(gz.NUM_VENUES))
+        rng.shuffle(rank)
+        case.configure(cycle, mask=0xFFFF & ~(1 << rng.randrange(16)), tie_rule=rng.randrange(2),
+                       rank=dict(enumerate(rank)), share=dict(enumerate(shares)),
+                       stale_timeout=20_000 if cycle >= 5_500 else 0)
+    case.configure(12_000, share={0: 200}, commit=True)
+    case.read_status_every(1_000, stop, 300)
+    case.read_counters(stop + 500)
+    case.configure(stop + 600, stale_timeout=0, share={0: 14})
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def two_floods(case):
+    # Flood from venues 0 and 8, one on each side of the tree root
+    share = {v: 8 for v in range(gz.NUM_VENUES)}
+    share[0] = share[8] = 60
+    case.configure(0, share=share)
+    conforming = 0xFFFF & ~(1 << 0 | 1 << 8)
+    start, stop = 300, 10_300
+    for venue in range(gz.NUM_VENUES):
+        if conforming >> venue & 1:
+            for k, cycle in enumerate(bucket_arrivals(case.rng, start, stop, 0.3 / 14, share=8)):
+                case.update(cycle, venue, 256 * venue + k % 256, 10_000 + k, 1 + k % 1000, 20_000 + k, 1 + k % 1000)
+    for flooder in (0, 8):
+        for k, cycle in enumerate(range(start, stop)):
+            case.update(cycle, flooder, 4096 + 2048 * (flooder // 8) + k % 2048, 10_000 + k % 5000,
+                        1 + k % 1000, 20_000 + k % 5000, 1 + k % 1000)
+    case.read_counters(stop + 500)
+    case.checks.append("CONFORMING %04x" % conforming)
+    case.checks.append("NODROP %04x" % conforming)
+
+
+@case(BOTH, "exact")
+def time_jumps(case):
+    # Jump the time input past 2^15, 2^31 and 2^47 ns while conforming traffic runs, so that
+    # stamps on either side of a jump differ in their high bits
+    for cycle, delta in ((1_000, (1 << 15) + 3), (2_000, (1 << 31) + 7), (3_000, (1 << 47) + 11)):
+        case.jump(cycle, delta)
+    for venue in range(gz.NUM_VENUES):
+        for cycle in bucket_arrivals(case.rng, 20 + venue, 4_000, 0.045):
+            symbol = case.rng.randrange(24)
+            if case.rng.random() < 0.1:
+                case.clear(cycle, venue, symbol)
+            else:
+                case.random_quote(cycle, venue, symbol, spread=4)
+
+
+@case(BOTH, "rules")
+def egress_patterns(case):
+    # Toggle TREADY in fixed patterns under a load of about one record a cycle
+    start = 100
+    for on, off in ((1, 1), (2, 1), (1, 2), (3, 3), (1, 7)):
+        for cycle in range(start, start + 1200, on + off):
+            case.ready(cycle, 1)
+            case.ready(cycle + on, 0)
+        start += 1200
+    case.ready(start, 1)
+    for cycle in range(100, start):
+        for venue in range(gz.NUM_VENUES):
+            if case.rng.random() < 1 / 16:
+                case.random_quote(cycle, venue, case.rng.randrange(64), spread=4)
+    case.read_counters(start + 1500)
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def max_depth_after_clear(case):
+    # Clear venue 5's counters while its 30 entries wait, so MAX_DEPTH starts again at 30
+    fill_egress_path(case, 100)
+    for k in range(30):
+        case.update(400 + 2 * k, 5, 4500 + k, 10_000, 1 + k, 10_010, 1)
+    address = gz.COUNTER_BASE + gz.COUNTER_STRIDE * 5
+    case.read(600, address + gz.CNT_MAX_DEPTH, 30, 0xFFFFFFFF)
+    case.read(601, address + gz.CNT_ACCEPTED, 30, 0xFFFFFFFF)
+    case.write(700, gz.REG_COUNTER_CLEAR, 1 << 5)
+    case.read(720, address + gz.CNT_MAX_DEPTH, 30, 0xFFFFFFFF)
+    case.read(721, address + gz.CNT_ACCEPTED, 0, 0xFFFFFFFF)
+
+    # Drain, then check that the maximum stays
+    case.ready(900, 1)
+    case.read(1500, address + gz.CNT_MAX_DEPTH, 30, 0xFFFFFFFF)
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def out_seq_held(case):
+    # Read OUT_SEQ while beats wait
+    case.ready(0, 0)
+    for k in range(20):
+        case.update(100 + 3 * k, 1 + k % 4, 1900 + k, 10_000, 10, 10_100, 10)
+    case.read(400, gz.REG_OUT_SEQ_LO, 20, 0xFFFFFFFF)
+    case.read(401, gz.REG_OUT_SEQ_HI, 0, 0xFFFFFFFF)
+    case.ready(500, 1)
+    case.read(700, gz.REG_OUT_SEQ_LO, 20, 0xFFFFFFFF)
+    case.checks.append("FINAL")
+
+
+# Sweep restart
+
+@case(BOTH, "rules")
+def sweep_restart_reach(case):
+    # Rank every symbol's bids as venue 15, then 14, then 13, so that both mask changes change
+    # every result
+    cycle = 20
+    for symbol in range(case.num_symbols):
+        for venue, bid in ((15, 20_002), (14, 20_001), (13, 20_000)):
+            case.update(cycle, venue, symbol, bid, 5, 20_010 - (15 - venue), 5)
+            cycle += 1
+    first = cycle + 1000
+    second = first + 3000
+    case.configure(first, mask=0x7FFF)
+
+    # Restart the running sweep
+    case.configure(second, mask=0x3FFF)
+    case.read_status_every(first, second + 70_000, 1000)
+    case.read_counters(second + 70_000)
+    case.checks.append("SWEEP %d 66000" % (second + 1))
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def commit_midway_live_symbol(case):
+    # Commit again 100 cycles into a running sweep, while live updates follow the sweep op
+    # from symbol to symbol
+    cycle = populate(case, 15, range(64), 20) + 100
+    cycle = populate(case, 14, range(64), cycle) + 300
+    first = case.configure(cycle, mask=0x7FFF)
+    case.configure(first + 100, mask=0xBFFF)
+    for k, live in enumerate(range(first, first + 8 * 64, 2)):
+        symbol = min(63, max(0, (live - first) // gz.SWEEP_PERIOD + case.rng.choice((-1, 0, 1, 2))))
+        case.random_quote(live, 1 + k % 3, symbol, spread=4)
+    case.read_status_every(first, first + 1000, 100)
+    case.read_counters(first + 1500)
     case.checks.append("FINAL")
 
 

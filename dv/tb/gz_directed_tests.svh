@@ -83,6 +83,8 @@ class gz_directed_tests;
       "reg_wstrb": reg_wstrb();
       "commit": commit();
       "reset_traffic": reset_traffic();
+      "reset_during_init": reset_during_init();
+      "commit_during_init": commit_during_init();
       "first_cycle_venue": first_cycle_venue();
       "first_cycle_egress": first_cycle_egress();
       "first_cycle_axil_write": first_cycle_axil_write();
@@ -354,7 +356,7 @@ class gz_directed_tests;
     beat_base = env.beats.size();
     accept_base = env.accepts.size();
     for (int index = 0; index < count; index++) begin
-      env.send(index % NUM_VENUES, next_update(index % NUM_VENUES, 5000 + index));
+      env.send(index % NUM_VENUES, next_update(index % NUM_VENUES, (5000 + index) % NUM_SYMBOLS));
       env.step(3);
     end
     env.wait_beats(beat_base + count, 2000);
@@ -363,6 +365,67 @@ class gz_directed_tests;
       tb_error($sformatf("%0d beats after reset, expected %0d", env.beats.size() - beat_base, count));
     check_quote_beats(accept_base, beat_base, count, 0, 0);
     env.check_read(REG_OUT_SEQ_LO, 32'(count));
+  endtask
+
+  // Reset halfway through initialization, which must start the init ops over from symbol 0
+  task reset_during_init();
+    int waited;
+    int beat_base;
+    int accept_base;
+    int unsigned symbols[4] = '{0, 17, NUM_SYMBOLS / 2 - 1, NUM_SYMBOLS - 1};
+    wait_reset_end();
+    env.step(NUM_SYMBOLS / 2);
+    if (env.initialized) tb_error("initialization ended before the reset that should cut it off");
+    env.reset(3);
+
+    // Count the cycles until the venue ports open again
+    waited = 0;
+    while (!env.initialized) begin
+      env.step();
+      waited++;
+    end
+    tb_info($sformatf("initialization took %0d cycles after the second reset", waited));
+    if (waited < NUM_SYMBOLS)
+      tb_error($sformatf("initialization took %0d cycles, fewer than the %0d init ops", waited, NUM_SYMBOLS));
+    env.check_read(REG_STATUS, 32'h1, 32'hF);
+
+    // Rows on both sides of the cut must be empty apart from the new quote
+    beat_base = env.beats.size();
+    accept_base = env.accepts.size();
+    foreach (symbols[index]) begin
+      env.send(index, next_update(index, symbols[index]));
+      env.step(40);
+    end
+    env.wait_beats(beat_base + 4, 1000);
+    check_quote_beats(accept_base, beat_base, 4, 0, 0);
+  endtask
+
+  // A commit during initialization takes effect and starts no sweep
+  task commit_during_init();
+    int beat_base;
+    int accept_base;
+    wait_reset_end();
+    env.write(SHADOW_BASE + CFG_VENUE_MASK, 32'h7FFF);
+    env.write(REG_COMMIT, 32'h1);
+    if (env.initialized) tb_error("the commit was not served during initialization");
+    env.wait_init();
+    env.step(5);
+    env.check_read(REG_EPOCH, 32'h1);
+    env.check_read(REG_STATUS, 32'h1, 32'hF);
+    env.check_read(ACTIVE_BASE + CFG_VENUE_MASK, 32'h7FFF);
+
+    // Publish from venue 3 only, because venue 15 is out of the mask
+    beat_base = env.beats.size();
+    accept_base = env.accepts.size();
+    env.send(3, next_update(3, 60));
+    env.wait_beats(beat_base + 1, 500);
+    check_quote_beats(accept_base, beat_base, 1, 0, 1);
+    env.send(15, next_update(15, 61));
+    env.step(200);
+    if (env.beats.size() != beat_base + 1)
+      tb_error($sformatf("%0d beats after an update of a masked venue, expected none",
+                         env.beats.size() - beat_base - 1));
+    env.check_read(REG_STATUS, 32'h1, 32'hF);
   endtask
 
   // A beat on every venue from the first cycle after reset, accepted when initialization ends

@@ -132,6 +132,9 @@ class gz_env;
       end
     end
 
+    // Quote table op and refill taps
+    if (initialized) perf.observe(cycle, vif);
+
     // Control port
     axil.now = absolute_cycle;
     axil.sample(finished);
@@ -260,6 +263,7 @@ class gz_env;
     end
     if (!stim_mode && expect_watchdog && absolute_cycle <= watchdog_cycles)
       tb_error("the watchdog did not fire");
+    perf.finish();
     $display("FIGURES cycles=%0d init_cycles=%0d %s", absolute_cycle + 1, init_cycles, perf.figures());
     trace.close();
     if (error_count == 0) begin

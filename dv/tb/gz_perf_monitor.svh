@@ -24,13 +24,78 @@ class gz_perf_monitor;
   int latency_max = -1;
   int venue_latency_max[NUM_VENUES];
 
+  // Updates applied to the quote table, and the cycles between them
+  typedef enum int {
+    GAP_SWEEP,
+    GAP_CLOSED,
+    GAP_HELD,
+    GAP_IDLE,
+    GAP_WAITING
+  } gap_cause_e;
+
+  typedef struct {
+    int first;
+    int last;
+    gap_cause_e cause;
+    int waiting;
+    bit [15:0] venue_ready;
+    bit egress_valid;
+    bit egress_ready;
+  } gap_run_t;
+
+  localparam int GAP_CAUSES = 5;
+  localparam int HELD_REACH = 8;
+  localparam int GAP_PRINT_LIMIT = 20;
+
+  longint applied;
+  int first_applied = -1;
+  int last_applied = -1;
+  int reach = -1;
+  int last_held = -1;
+  bit held_backlog;
+  int waiting[$];
+  longint gap_count[GAP_CAUSES];
+  longint open_count[GAP_CAUSES];
+  gap_run_t open_runs[$];
+  gap_run_t gap_runs[$];
+  longint gap_run_total;
+  longint open_run_count;
+  int last_gap = -1;
+  gap_cause_e last_gap_cause;
+  real update_rate_min = -1.0;
+
+  // Refilled entries released after their venue's overflow path emptied
+  localparam int LATE_REFILL_PRINT_LIMIT = 10;
+  longint late_refills[NUM_VENUES];
+  longint spare_releases[NUM_VENUES];
+  int late_refill_printed;
+  int late_refill_venue = -1;
+
   function new();
     for (int venue = 0; venue < NUM_VENUES; venue++) venue_latency_max[venue] = -1;
+    if (!$value$plusargs("UPDATE_RATE_MIN=%f", update_rate_min)) update_rate_min = -1.0;
+    if (!$value$plusargs("LATE_REFILL_VENUE=%d", late_refill_venue)) late_refill_venue = -1;
   endfunction
 
   // Figures restart with each segment of traffic
   function void restart();
     for (int venue = 0; venue < NUM_VENUES; venue++) arrivals[venue].delete();
+    waiting.delete();
+    open_runs.delete();
+    gap_runs.delete();
+    gap_run_total = 0;
+    open_run_count = 0;
+    last_gap = -1;
+    for (int cause = 0; cause < GAP_CAUSES; cause++) begin
+      gap_count[cause] = 0;
+      open_count[cause] = 0;
+    end
+    applied = 0;
+    first_applied = -1;
+    last_applied = -1;
+    reach = -1;
+    last_held = -1;
+    held_backlog = 1'b0;
   endfunction
 
   function void accept(int cycle, int venue, longint unsigned stamp, record_t record);
@@ -46,6 +111,107 @@ class gz_perf_monitor;
     arrival.symbol = record[31:0];
     arrival.stamp = stamp;
     arrivals[venue].push_back(arrival);
+    waiting.push_back(cycle);
+  endfunction
+
+  function string cause_name(gap_cause_e cause);
+    case (cause)
+      GAP_SWEEP: return "sweep";
+      GAP_CLOSED: return "closed";
+      GAP_HELD: return "held";
+      GAP_IDLE: return "idle";
+      default: return "waiting";
+    endcase
+  endfunction
+
+  // Sort a cycle without an applied update by what the ports and the table showed.
+  // A stall counts until egress has run empty once, because until then the
+  // issue stage can be waiting for room in the egress path, which the ports
+  // do not show. The sequencer can hold a waiting update back to keep stamp
+  // order, so a waiting cycle is a lost slot only under full load.
+  function gap_cause_e gap_cause(int cycle, bit sweep_op, bit [15:0] venue_ready);
+    if (sweep_op) return GAP_SWEEP;
+    if (venue_ready != '1) return GAP_CLOSED;
+    if (held_backlog || (last_held >= 0 && cycle - last_held <= HELD_REACH)) return GAP_HELD;
+    // Rejected and dropped records stay in the waiting list, so waiting is exact only where every record is stored
+    if (waiting.size() == 0 || reach < 0 || cycle - waiting[0] < reach) return GAP_IDLE;
+    return GAP_WAITING;
+  endfunction
+
+  // Take the taps of one cycle
+  function void observe(int cycle, virtual gz_tb_if vif);
+    for (int venue = 0; venue < NUM_VENUES; venue++) begin
+      if (vif.spare_release[venue] === 1'b1) spare_releases[venue]++;
+      if (vif.late_refill[venue] === 1'b1) begin
+        late_refills[venue]++;
+        if (late_refill_printed < LATE_REFILL_PRINT_LIMIT) begin
+          late_refill_printed++;
+          tb_info($sformatf("venue %0d released a refilled entry after its overflow path emptied, cycle %0d", venue,
+                            cycle));
+        end
+      end
+    end
+    table_cycle(cycle, vif.table_op_valid === 1'b1, vif.table_op_kind, vif.venue_tready, vif.egress_tvalid,
+                vif.egress_tready);
+  endfunction
+
+  // Take the op entering the quote table in one cycle
+  function void table_cycle(int cycle, bit op_valid, gz_pkg::op_kind_e op_kind, bit [15:0] venue_ready,
+                            bit egress_valid, bit egress_ready);
+    bit live_op;
+    live_op = op_valid && (op_kind == gz_pkg::OP_UPDATE || op_kind == gz_pkg::OP_CLEAR);
+    if (egress_valid && !egress_ready) begin
+      last_held = cycle;
+      held_backlog = 1'b1;
+    end else if (!egress_valid) begin
+      held_backlog = 1'b0;
+    end
+
+    // Count the update and confirm the gaps before it
+    if (live_op) begin
+      applied++;
+      if (first_applied < 0) first_applied = cycle;
+      last_applied = cycle;
+      if (waiting.size() > 0) begin
+        int distance = cycle - waiting.pop_front();
+        if (reach < 0 || distance < reach) reach = distance;
+      end
+      for (int cause = 0; cause < GAP_CAUSES; cause++) begin
+        gap_count[cause] += open_count[cause];
+        open_count[cause] = 0;
+      end
+      foreach (open_runs[index]) begin
+        if (gap_runs.size() < GAP_PRINT_LIMIT) gap_runs.push_back(open_runs[index]);
+      end
+      gap_run_total += open_run_count;
+      open_run_count = 0;
+      open_runs.delete();
+      return;
+    end
+
+    // Note a gap inside the window, joining it to the run it continues
+    if (first_applied < 0) return;
+    begin
+      gap_cause_e cause = gap_cause(cycle, op_valid && op_kind == gz_pkg::OP_SWEEP, venue_ready);
+      bit continues = last_gap == cycle - 1 && last_gap_cause == cause;
+      open_count[cause]++;
+      last_gap = cycle;
+      last_gap_cause = cause;
+      if (continues) begin
+        if (open_runs.size() > 0 && open_runs[$].last == cycle - 1) open_runs[$].last = cycle;
+      end else begin
+        gap_run_t run;
+        open_run_count++;
+        run.first = cycle;
+        run.last = cycle;
+        run.cause = cause;
+        run.waiting = waiting.size();
+        run.venue_ready = venue_ready;
+        run.egress_valid = egress_valid;
+        run.egress_ready = egress_ready;
+        if (open_runs.size() < GAP_PRINT_LIMIT) open_runs.push_back(run);
+      end
+    end
   endfunction
 
   // Match a live beat to the oldest arrival of its venue with its symbol and stamp
@@ -91,6 +257,38 @@ class gz_perf_monitor;
     return $sformatf("%0.4f", real'(count) / real'(last - first + 1));
   endfunction
 
+  function longint gap_total();
+    longint total = 0;
+    for (int cause = 0; cause < GAP_CAUSES; cause++) total += gap_count[cause];
+    return total;
+  endfunction
+
+  // Print the gap runs and hold the update rate to its floor
+  function void finish();
+    foreach (gap_runs[index]) begin
+      gap_run_t run = gap_runs[index];
+      $display("GAP cycles %0d to %0d (%0d): %s, %0d updates waiting, venue_tready %04h, egress tvalid %0b tready %0b",
+               run.first, run.last, run.last - run.first + 1, cause_name(run.cause), run.waiting, run.venue_ready,
+               run.egress_valid, run.egress_ready);
+    end
+    if (gap_run_total > gap_runs.size())
+      $display("GAP %0d further runs not shown", gap_run_total - gap_runs.size());
+    // Require late refilled releases from a venue that never held a spare token
+    if (late_refill_venue >= 0 && late_refills[late_refill_venue] == 0)
+      tb_error($sformatf("venue %0d never released a refilled entry after its overflow path emptied",
+                         late_refill_venue));
+    if (late_refill_venue >= 0 && spare_releases[late_refill_venue] != 0)
+      tb_error($sformatf("venue %0d released %0d spare tokens, so it was backlogged by them",
+                         late_refill_venue, spare_releases[late_refill_venue]));
+    if (update_rate_min < 0.0) return;
+    if (applied == 0) begin
+      tb_error("an update rate floor was given but no update reached the quote table");
+    end else if (real'(applied) < update_rate_min * real'(last_applied - first_applied + 1)) begin
+      tb_error($sformatf("%0d updates applied in %0d cycles, below %0.4f per cycle", applied,
+                         last_applied - first_applied + 1, update_rate_min));
+    end
+  endfunction
+
   function string figures();
     string text;
     string others;
@@ -101,6 +299,13 @@ class gz_perf_monitor;
                      live_beats, sweep_beats);
     text = {text, $sformatf(" ingress_rate=%s egress_rate=%s", rate(updates, first_accept, last_accept),
                             rate(beats, first_beat, last_beat))};
+    text = {text, $sformatf(" update_rate=%s applied=%0d gaps=%0d gap_sweep=%0d gap_closed=%0d gap_held=%0d",
+                            rate(applied, first_applied, last_applied), applied, gap_total(), gap_count[GAP_SWEEP],
+                            gap_count[GAP_CLOSED], gap_count[GAP_HELD])};
+    text = {text, $sformatf(" gap_idle=%0d gap_waiting=%0d", gap_count[GAP_IDLE], gap_count[GAP_WAITING])};
+    if (late_refill_venue >= 0)
+      text = {text, $sformatf(" late_refills=%0d spare_releases=%0d", late_refills[late_refill_venue],
+                              spare_releases[late_refill_venue])};
     if (matched > 0) begin
       text = {text, $sformatf(" latency_max=%0d latency_mean=%0.2f latency_max_v0=%0d latency_max_others=%0d",
                               latency_max, real'(latency_sum) / real'(matched), venue_latency_max[0],

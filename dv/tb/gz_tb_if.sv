@@ -16,6 +16,12 @@ interface gz_tb_if (
   logic egress_tready;
   logic [1023:0] egress_tdata;
 
+  // Taps of the bound checkers, driven only where the RTL is simulated
+  logic table_op_valid;
+  gz_pkg::op_kind_e table_op_kind;
+  logic [15:0] late_refill;
+  logic [15:0] spare_release;
+
   // Control port
   logic [11:0] awaddr;
   logic awvalid;

@@ -4,3 +4,4 @@ dv/tb/gz_tb_if.sv
 dv/tb/gz_tb_pkg.sv
 -f dv/checkers/checkers.f
 dv/tb/tb_top.sv
+dv/tb/gz_checker_tap.sv
