@@ -13,6 +13,11 @@ test:
 test-verilator:
 	python3 dv/run_tests.py --simulator verilator --jobs $(TEST_JOBS) $(test_selection)
 
+# Coverage runs the top-level tests at a reduced symbol count, except those
+# whose checks need the full table (the sweep reaching every symbol in time).
+COVERAGE_SYMBOLS ?= 1024
+COVERAGE_FULL_SIZE ?= sweep_target sweep_target_montage sweep_restart_reach sweep_restart_reach_montage
+
 coverage:
 	python3 dv/run_tests.py --simulator verilator --coverage --coverage-runs $(COVERAGE_RUNS) --jobs $(TEST_JOBS) \
-	  $(test_selection)
+	  --symbols $(COVERAGE_SYMBOLS) --full-size "$(COVERAGE_FULL_SIZE)" $(test_selection)

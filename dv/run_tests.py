@@ -7,6 +7,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 import zlib
 
@@ -14,8 +15,9 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 OUTPUT = {"sim": os.path.join("build", "tb", "sim"), "verilator": os.path.join("build", "vl"),
           "coverage": os.path.join("build", "vl", "cov")}
 TEST_TIMEOUT = 1800
+FULL_SYMBOLS = 8192
 BUILD_TIMEOUT = 1800
-BUILD_PARALLEL = 2
+BUILD_PARALLEL = 3
 
 
 def read_list(path):
@@ -78,23 +80,63 @@ def model_of(simulator, test):
     """Name of the compiled model a test runs on; the simulator compiles unit tests at each run."""
     unit = unit_options(test)
     if unit is None:
-        return test["build"]
+        return test["build"] + (f"_{test['symbols']}" if test.get("symbols") else "")
     return unit["model"] if simulator == "verilator" else None
 
 
-def build(simulator, out, coverage, model, tests):
+def size_variables(test):
+    """Make variables of a top-level test run at a reduced symbol count."""
+    return {"NUM_SYMBOLS": test["symbols"]} if test.get("symbols") else {}
+
+
+def build(simulator, out, coverage, model, test):
     directory = os.path.join(ROOT, out)
     os.makedirs(directory, exist_ok=True)
     log_path = os.path.join(directory, f"build_{model}.log")
-    variables = {"BUILD": tests[0]["build"], "SIM_OUT": out}
-    unit = unit_options(tests[0])
+    variables = {"BUILD": test["build"], "SIM_OUT": out, "VL_NAME": model, **size_variables(test)}
+    unit = unit_options(test)
     if unit is not None:
         variables.update({"SIM_FILES": unit["files"], "SIM_TOP": unit["top"], "VL_NAME": model, "VL_OPT": "-O0"})
     if coverage:
         variables["VL_COVERAGE"] = 1
     started = time.time()
     code = make(f"{simulator}-build", variables, log_path, BUILD_TIMEOUT)
-    return code == 0, time.time() - started, log_path
+    log_path = os.path.relpath(log_path, ROOT)
+    print(f"built {model}: {'ok' if code == 0 else 'FAILED'} in {time.time() - started:.0f} s ({log_path})",
+          flush=True)
+    return code == 0, log_path
+
+
+class Models:
+    """Compiles each model once, when a test first needs it."""
+
+    def __init__(self, simulator, out, coverage, builder):
+        self.simulator = simulator
+        self.out = out
+        self.coverage = coverage
+        self.builder = builder
+        self.builds = {}
+        self.lock = threading.Lock()
+
+    def start(self, test):
+        name = model_of(self.simulator, test)
+        if name is None:
+            return None
+        with self.lock:
+            if name not in self.builds:
+                self.builds[name] = self.builder.submit(build, self.simulator, self.out, self.coverage, name,
+                                                        dict(test))
+            return self.builds[name]
+
+
+def out_of_reduced_range(stim_path, symbols):
+    """True when a stimulus sends a symbol that the reduced table rejects but the full one holds."""
+    with open(stim_path) as handle:
+        for line in handle:
+            words = line.split()
+            if len(words) == 4 and words[0] == "BEAT" and symbols <= int(words[3][-8:], 16) < FULL_SYMBOLS:
+                return True
+    return False
 
 
 def seed_of(test):
@@ -104,11 +146,11 @@ def seed_of(test):
     return zlib.crc32(test["name"].encode()) % 1000000 + 1
 
 
-def run_test(simulator, out, coverage, test):
+def run_test(simulator, out, coverage, test, models):
     # Mark the run finished, so a test that compares with it as a baseline can go on
     directory = os.path.join(ROOT, out, "tests", test["name"])
     try:
-        return run_test_body(simulator, out, coverage, test)
+        return run_test_body(simulator, out, coverage, test, models)
     finally:
         with open(os.path.join(directory, "finished"), "w") as handle:
             handle.write("finished\n")
@@ -128,7 +170,7 @@ def wait_for_baseline(directory):
     return ""
 
 
-def run_test_body(simulator, out, coverage, test):
+def run_test_body(simulator, out, coverage, test, models):
     name = test["name"]
     relative = os.path.join(out, "tests", name)
     directory = os.path.join(ROOT, relative)
@@ -153,7 +195,16 @@ def run_test_body(simulator, out, coverage, test):
         command = [sys.executable, generator, "--case", test["case"], "--build", test["build"], "--seed", str(seed),
                    "--out", relative]
         with open(os.path.join(directory, "gen.log"), "w") as log:
-            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
+            code = subprocess.run(command + (["--symbols", str(test["symbols"])] if test.get("symbols") else []),
+                                  cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
+
+            # Go back to the full table for a case that names symbols beyond the reduced one
+            if code == 0 and test.get("symbols") \
+                    and out_of_reduced_range(os.path.join(directory, "stim.txt"), test["symbols"]):
+                log.write(f"symbols at or above {test['symbols']}: generating for the full table\n")
+                log.flush()
+                test["symbols"] = None
+                code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode
         if code != 0:
             result["reason"] = f"generator exit {code}"
             return result
@@ -161,9 +212,18 @@ def run_test_body(simulator, out, coverage, test):
             rules = any(line.split()[:2] == ["MODE", "rules"] for line in handle)
         plusargs += [f"+STIM={relative}/stim.txt", f"+EXPECT={relative}/expect.txt"]
 
+    # Wait for the model
+    build_future = models.start(test)
+    if build_future is not None:
+        built, log_path = build_future.result()
+        if not built:
+            result["reason"] = f"compile failed, see {log_path}"
+            return result
+
     # Simulate
     variables = {"BUILD": test["build"], "SEED": seed, "TEST_NAME": name, "TEST_DIR": relative, "SIM_OUT": out,
-                 "PLUSARGS": " ".join(plusargs)}
+                 "VL_NAME": model_of(simulator, test) or test["build"], "PLUSARGS": " ".join(plusargs),
+                 **size_variables(test)}
     if unit is not None:
         variables.update({"SIM_FILES": unit["files"], "SIM_TOP": unit["top"], "DUT_MODULE": unit["dut"],
                           "VL_NAME": unit["model"],
@@ -232,7 +292,8 @@ def figure_text(result):
     if cycles is not None and result["seconds"] > 0:
         words.append(f"cycles={cycles}")
         words.append(f"cycles_per_s={int(int(cycles) / result['seconds'])}")
-    for key in ("latency_max", "latency_max_others", "ingress_rate", "egress_rate", "venue0_beat_share"):
+    for key in ("latency_max", "latency_max_others", "update_rate", "ingress_rate", "egress_rate",
+                "venue0_beat_share"):
         if key in figures and figures[key] != "na":
             words.append(f"{key}={figures[key]}")
     return " ".join(words)
@@ -251,6 +312,8 @@ def main():
     parser.add_argument("--coverage-runs", choices=("passed", "all"), default="passed",
                         help="merge the coverage of passed runs only, or of every run that wrote it")
     parser.add_argument("--out", help="output folder under the repository, instead of the simulator's own")
+    parser.add_argument("--symbols", type=int, help="symbol count of the top-level tests, instead of the full 8,192")
+    parser.add_argument("--full-size", default="", help="top-level tests that keep the full symbol count")
     args = parser.parse_args()
     if args.coverage and args.simulator != "verilator":
         print("coverage is measured with --simulator verilator only")
@@ -273,41 +336,61 @@ def main():
     if not tests:
         print(f"no tests selected from {args.list}")
         return 1
+    full_size = {name for name in re.split(r"[\s,]+", args.full_size) if name}
+    unknown = sorted(full_size - {test["name"] for test in read_list(list_path)})
+    if unknown:
+        print(f"--full-size names tests not in {args.list}: {' '.join(unknown)}")
+        return 1
+    if args.symbols:
+        for test in tests:
+            if unit_options(test) is None and test["name"] not in full_size:
+                test["symbols"] = args.symbols
+        reduced = sum(1 for test in tests if test.get("symbols"))
+        print(f"{reduced} top-level tests run at {args.symbols} symbols, the others at the full count", flush=True)
 
     # Start baselines first, because other runs wait for them
     tests.sort(key=lambda test: "baseline" not in test["name"])
 
-    # Compile each model once, and start its tests as soon as it is built
-    models = {}
+    # Compile each model once. The models of many tests go first, then the unit
+    # testbenches, whose large test tasks compile slowly, then the rest. A test
+    # that falls back to the full table starts the build of that model itself.
+    planned = {}
     for test in tests:
-        models.setdefault(model_of(args.simulator, test), []).append(test)
-    names = sorted(name for name in models if name is not None)
-    print(f"compiling {', '.join(names)} for the {args.simulator} flow, running {len(tests)} tests on {args.jobs} jobs",
-          flush=True)
+        planned.setdefault(model_of(args.simulator, test), []).append(test)
+
+    def build_order(name):
+        group = 0 if len(planned[name]) >= 10 else 1 if unit_options(planned[name][0]) else 2
+        return group, -len(planned[name]), name
+
+    names = sorted((name for name in planned if name is not None), key=build_order)
+    print(f"compiling {', '.join(names) or 'nothing'} for the {args.simulator} flow, running {len(tests)} tests on "
+          f"{args.jobs} jobs", flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=BUILD_PARALLEL) as builder, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runner:
-        pending = {}
+        models = Models(args.simulator, out, args.coverage, builder)
+        pending = set()
+        lock = threading.Lock()
+
+        def submit(waiting):
+            with lock:
+                pending.update(runner.submit(run_test, args.simulator, out, args.coverage, test, models)
+                               for test in waiting)
+
+        # Queue the tests of a model once it is built, so that no job waits for a compile
         for name in names:
-            pending[builder.submit(build, args.simulator, out, args.coverage, name, models[name])] = name
-        for test in models.get(None, []):
-            pending[runner.submit(run_test, args.simulator, out, args.coverage, test)] = None
-        while pending:
-            done, _ = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+            models.start(planned[name][0]).add_done_callback(lambda _, waiting=planned[name]: submit(waiting))
+        submit(planned.get(None, []))
+        while len(results) < len(tests):
+            with lock:
+                running = set(pending)
+            if not running:
+                time.sleep(1)
+                continue
+            done, _ = concurrent.futures.wait(running, timeout=5, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                name = pending.pop(future)
-                if isinstance(name, str):
-                    ok, seconds, log_path = future.result()
-                    log_path = os.path.relpath(log_path, ROOT)
-                    print(f"built {name}: {'ok' if ok else 'FAILED'} in {seconds:.0f} s ({log_path})", flush=True)
-                    for test in models[name]:
-                        if ok:
-                            pending[runner.submit(run_test, args.simulator, out, args.coverage, test)] = None
-                        else:
-                            results.append({"test": test, "seed": seed_of(test), "figures": {}, "status": "FAIL",
-                                            "seconds": 0.0, "reason": f"compile failed, see {log_path}"})
-                            print(f"FAIL  {test['name']:<34} {test['build']:<8} compile failed", flush=True)
-                    continue
+                with lock:
+                    pending.discard(future)
                 result = future.result()
                 results.append(result)
                 test = result["test"]
@@ -315,6 +398,10 @@ def main():
                 detail = result["reason"] if result["status"] != "PASS" else figure_text(result)
                 print(f"{tag:<5} {test['name']:<34} {test['build']:<8} seed={result['seed']:<8} "
                       f"{result['seconds']:6.1f} s  {detail}", flush=True)
+    if args.symbols:
+        full = [test["name"] for test in tests if unit_options(test) is None and not test.get("symbols")]
+        print(f"{len(full)} top-level tests ran at the full symbol count" + (f": {' '.join(full)}" if full else ""),
+              flush=True)
 
     # Summary
     order = {test["name"]: index for index, test in enumerate(tests)}
@@ -377,7 +464,8 @@ def report_coverage(out, results, waivers, failed_runs):
             return False
     command = [sys.executable, os.path.join(ROOT, "dv", "coverage_report.py"),
                "--points", os.path.join(out, "points.dat"), "--data", os.path.join(out, "merged.dat"),
-               "--waivers", waivers, "--files", "rtl/gz.f", "--out", os.path.join(out, "coverage.txt")]
+               "--waivers", waivers, "--files", "rtl/gz.f", "--plan", "doc/test_plan.rst",
+               "--out", os.path.join(out, "coverage.txt"), "--hits", os.path.join(out, "cover_hits.txt")]
     return subprocess.run(command, cwd=ROOT).returncode == 0
 
 

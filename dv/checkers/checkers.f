@@ -14,3 +14,4 @@ dv/checkers/gz_consolidate_nbbo_chk.sv
 dv/checkers/gz_consolidate_montage_chk.sv
 dv/checkers/gz_publisher_chk.sv
 dv/checkers/gz_egress_fifo_chk.sv
+dv/checkers/gz_cover_chk.sv

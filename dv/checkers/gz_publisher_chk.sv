@@ -74,10 +74,16 @@ module gz_publisher_chk #(
   // the last-value RAM powers up with random contents.
   logic [RESULT_W-1:0] shadow[NUM_SYMBOLS];
   logic [NUM_SYMBOLS-1:0] known;
-  logic [RESULT_W-1:0] shadow_word;
   logic expected_publish;
 
+  // Keep the looked-up words as signals of their own. Verilator otherwise
+  // folds the lookups into the assertions and copies both whole arrays in
+  // every cycle to sample them.
+  logic [RESULT_W-1:0] shadow_word  /* verilator public_flat_rd */;
+  logic known_word  /* verilator public_flat_rd */;
+
   assign shadow_word = shadow[result_address];
+  assign known_word = known[result_address];
   assign expected_publish = result_valid && !is_init && ((result != shadow_word) || op_gap);
 
   always_ff @(posedge clk) begin
@@ -135,11 +141,11 @@ module gz_publisher_chk #(
 
   last_value_matches_shadow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(result_valid && known[result_address]) || (last_value == shadow_word));
+      !(result_valid && known_word) || (last_value == shadow_word));
 
   change_check_matches_shadow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !known[result_address] || (publish == expected_publish));
+      !known_word || (publish == expected_publish));
 
   init_never_publishes :
   assert property (@(posedge clk) disable iff (!rst_n) !(publish && (!result_valid || is_init)));
