@@ -37,13 +37,16 @@ module gz_pool #(
 
   // Free list
   logic [POOL_INDEX_W-1:0] free_list[POOL_DEPTH];
-  logic [POOL_INDEX_W-1:0] free_head;
   logic [POOL_INDEX_W-1:0] free_tail;
   logic [POOL_COUNT_W-1:0] free_count;
   logic [POOL_COUNT_W-1:0] free_count_next;
   logic free_pending_valid;
   logic [POOL_INDEX_W-1:0] free_pending_index;
   logic free_list_empty;
+  logic free_list_single;
+  logic [POOL_INDEX_W-1:0] free_first;
+  logic [POOL_INDEX_W-1:0] free_second;
+  logic [POOL_INDEX_W-1:0] free_second_pointer;
   logic free_pop;
   logic free_push;
   logic free_bypass;
@@ -92,12 +95,13 @@ module gz_pool #(
   end
 
   // Pick the entry for a spill write
-  // The empty flag is registered beside free_count, because alloc_index fans
-  // out to every word of the link array.
+  // The empty flag is registered beside free_count, and the head word of the
+  // free list is kept in a register, because alloc_index fans out to every
+  // word of the link array.
   // An entry freed by a refill reaches the free list one cycle after its
   // data read, so a spill handed that entry never writes the word being read.
   assign alloc_ready = !free_list_empty || free_pending_valid;
-  assign alloc_index = free_list_empty ? free_pending_index : free_list[free_head];
+  assign alloc_index = free_list_empty ? free_pending_index : free_first;
 
   // Grant one spill write
   gz_ingress_arbiter #(
@@ -259,20 +263,42 @@ module gz_pool #(
       for (int i = 0; i < POOL_DEPTH; i++) begin
         free_list[i] <= POOL_INDEX_W'(i);
       end
-      free_head <= '0;
       free_tail <= '0;
       free_count <= POOL_COUNT_W'(POOL_DEPTH);
       free_list_empty <= 1'b0;
+      free_list_single <= POOL_DEPTH == 1;
     end else begin
       if (free_push) begin
         free_list[free_tail] <= free_pending_index;
         free_tail <= free_tail + 1'b1;
       end
-      if (free_pop) begin
-        free_head <= free_head + 1'b1;
-      end
       free_count <= free_count_next;
       free_list_empty <= (free_count_next == '0);
+      free_list_single <= (free_count_next == POOL_COUNT_W'(1));
+    end
+  end
+
+  // Prefetch the free list head
+  // The word behind the head is read from a registered pointer, so a pop
+  // only selects it. A push into an empty list, or into a one-entry list that
+  // is popped in the same cycle, writes the new head itself.
+  assign free_second = free_list[free_second_pointer];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_first <= '0;
+      free_second_pointer <= POOL_INDEX_W'(1);
+    end else begin
+      if (free_pop) begin
+        free_second_pointer <= free_second_pointer + 1'b1;
+      end
+      if (free_pop && free_push && free_list_single) begin
+        free_first <= free_pending_index;
+      end else if (free_pop) begin
+        free_first <= free_second;
+      end else if (free_push && free_list_empty) begin
+        free_first <= free_pending_index;
+      end
     end
   end
 

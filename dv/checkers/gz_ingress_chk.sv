@@ -51,13 +51,22 @@ module gz_ingress_chk #(
     input logic free_push,
     input logic free_pop,
     input logic [POOL_INDEX_W-1:0] free_head,
+    input logic [POOL_INDEX_W-1:0] free_first,
+    input logic [POOL_INDEX_W-1:0] free_head_word,
     input logic [POOL_INDEX_W-1:0] free_tail,
     input logic [POOL_COUNT_W-1:0] free_count,
     input logic free_list_empty,
     input logic free_pending_valid,
     input logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count,
     input logic [NUM_VENUES-1:0] listed,
-    input logic [NUM_VENUES-1:0] single
+    input logic [NUM_VENUES-1:0] single,
+
+    // Pool entry movements
+    input logic [VENUE_INDEX_W-1:0] spill_venue,
+    input gz_pkg::entry_t spill_data,
+    input logic [VENUE_INDEX_W-1:0] refill_venue,
+    input logic [POOL_INDEX_W-1:0] free_pending_index,
+    input gz_pkg::entry_t land_entry
 );
 
   localparam int COUNT_W = 32;
@@ -226,6 +235,13 @@ module gz_ingress_chk #(
     $error("free list word read and written in one cycle");
   end
 
+  a_free_first_prefetched :
+  assert property (@(posedge clk) disable iff (!rst_n) !free_list_empty |-> (free_first == free_head_word))
+  else begin
+    failures++;
+    $error("prefetched free list head %0d differs from the list word %0d", free_first, free_head_word);
+  end
+
   a_free_conservation :
   assert property (@(posedge clk) disable iff (!rst_n)
       (COUNT_W'(free_count) + COUNT_W'(free_pending_valid) + pool_used) == COUNT_W'(POOL_DEPTH))
@@ -374,6 +390,109 @@ module gz_ingress_chk #(
     end
   end
 
+  // Track the place of every pool entry
+  // An entry is in the free list, one venue list or the pending register. A
+  // refill in flight stays the head of its list in the cycle of its read and
+  // is in the pending register in the next.
+  localparam int PLACE_W = VENUE_INDEX_W + 2;
+  localparam logic [PLACE_W-1:0] PLACE_FREE = PLACE_W'(NUM_VENUES);
+  localparam logic [PLACE_W-1:0] PLACE_PENDING = PLACE_W'(NUM_VENUES + 1);
+
+  logic [PLACE_W-1:0] entry_place[POOL_DEPTH];
+  logic [PLACE_W-1:0] alloc_place;
+
+  assign alloc_place = free_list_empty ? PLACE_PENDING : PLACE_FREE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < POOL_DEPTH; i++) begin
+        entry_place[i] <= PLACE_FREE;
+      end
+    end else begin
+      if (free_push) entry_place[free_pending_index] <= PLACE_FREE;
+      if (ram_read) entry_place[ram_read_index] <= PLACE_PENDING;
+      if (ram_write) entry_place[ram_write_index] <= PLACE_W'(spill_venue);
+    end
+  end
+
+  // Shadow each venue's pool entries in spill order
+  logic [POOL_INDEX_W-1:0] venue_order[NUM_VENUES][POOL_DEPTH];
+  logic [NUM_VENUES-1:0][POOL_INDEX_W-1:0] order_head;
+  logic [NUM_VENUES-1:0][POOL_INDEX_W-1:0] order_tail;
+  gz_pkg::entry_t entry_data[POOL_DEPTH];
+  logic [POOL_INDEX_W-1:0] landing_index;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_head <= '0;
+      order_tail <= '0;
+    end else begin
+      if (ram_write) order_tail[spill_venue] <= order_tail[spill_venue] + 1'b1;
+      if (ram_read) order_head[refill_venue] <= order_head[refill_venue] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_write) begin
+      venue_order[spill_venue][order_tail[spill_venue]] <= ram_write_index;
+      entry_data[ram_write_index] <= spill_data;
+    end
+    if (ram_read) begin
+      landing_index <= ram_read_index;
+    end
+  end
+
+  // Pool entries move between places only as listed above
+  a_alloc_unheld :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_write |-> (entry_place[ram_write_index] == alloc_place))
+  else begin
+    failures++;
+    $error("pool entry %0d handed to a spill while held elsewhere", ram_write_index);
+  end
+
+  a_refill_listed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_read |-> (entry_place[ram_read_index] == PLACE_W'(refill_venue)))
+  else begin
+    failures++;
+    $error("pool entry %0d refilled for venue %0d, which does not hold it", ram_read_index,
+           refill_venue);
+  end
+
+  a_pending_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      free_pending_valid |-> (entry_place[free_pending_index] == PLACE_PENDING))
+  else begin
+    failures++;
+    $error("pending free register holds entry %0d, which is not being freed", free_pending_index);
+  end
+
+  a_refill_grant_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_read |-> (refill_grant == (NUM_VENUES'(1) << refill_venue)))
+  else begin
+    failures++;
+    $error("refill read for venue %0d under refill grant %b", refill_venue, refill_grant);
+  end
+
+  // Each venue's entries leave the pool in spill order, none lost or repeated
+  a_refill_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ram_read |-> (ram_read_index == venue_order[refill_venue][order_head[refill_venue]]))
+  else begin
+    failures++;
+    $error("venue %0d refilled pool entry %0d out of spill order", refill_venue, ram_read_index);
+  end
+
+  a_land_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_valid |-> (land_entry == entry_data[landing_index]))
+  else begin
+    failures++;
+    $error("venue %0d landed data other than pool entry %0d held", land_venue, landing_index);
+  end
+
 endmodule
 
 bind gz_ingress gz_ingress_chk #(
@@ -414,12 +533,19 @@ bind gz_ingress gz_ingress_chk #(
     .link_bypass(u_pool.link_bypass),
     .free_push(u_pool.free_push),
     .free_pop(u_pool.free_pop),
-    .free_head(u_pool.free_head),
+    .free_head(u_pool.free_second_pointer - 1'b1),
+    .free_first(u_pool.free_first),
+    .free_head_word(u_pool.free_list[u_pool.free_second_pointer-1'b1]),
     .free_tail(u_pool.free_tail),
     .free_count(u_pool.free_count),
     .free_list_empty(u_pool.free_list_empty),
     .free_pending_valid(u_pool.free_pending_valid),
     .list_count(u_pool.list_count),
     .listed(u_pool.listed),
-    .single(u_pool.single)
+    .single(u_pool.single),
+    .spill_venue(u_pool.spill_venue),
+    .spill_data(u_pool.spill_data),
+    .refill_venue(u_pool.refill_venue),
+    .free_pending_index(u_pool.free_pending_index),
+    .land_entry(land_entry)
 );
