@@ -4,10 +4,13 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan, also by
-reading alone, added the R2 cases. Every row below held for the plan as it
-was written, and the fix named in the row is the one the design carries. The
-last column names the test, proof or assertion that exercises the case, and
-what it showed when it was last run.
+reading alone, added the R2 cases. Every DR and R2 row held for the plan as
+it was written, and the fix named in the row is the one the design carries.
+Later changes to the design's structure were reviewed the same way: R3-1 and
+R4-1 are faults found in the design, and R5-1 records a review of the
+registered merge node that found none. The last column names the test, proof
+or assertion that exercises the case, and what it showed when it was last
+run.
 
 Findings
 --------
@@ -169,7 +172,7 @@ Findings
      - A refilled entry keeps its venue backlogged until it is released, so
        it is keyed late. The specification ties the order guarantee to
        entries accepted while the venue conforms.
-     - Ingress unit tests ``last_refilled_held`` and ``last_refilled_back_to_back``; ingress checker assertion that a refilled entry is always released backlogged; the keying rule of the order proof, which fails when the old keying is put back (planted fault P03). Pass.
+     - Ingress unit tests ``last_refilled_held`` and ``last_refilled_back_to_back``; ingress checker assertion that a refilled entry is always released backlogged; the keying rule of the order proof, which fails when the old keying is put back (planted fault P03); top-level ``refill_released_late`` and ``refill_released_late_montage``, in which a venue holding only credit tokens releases refilled entries after its overflow path has emptied while conforming venues offer younger entries, and the testbench fails unless such a release happens. Pass.
    * - R4-1
      - Found by reading the RTL. With the egress port held, ten beats of
        epoch 0 wait in the block when COMMIT is written. The sweep that the
@@ -183,3 +186,22 @@ Findings
        they pass the change check and the older beats until they leave, both
        in issue order.
      - Top-level ``commit_pending_held`` and ``commit_pending_clears``. Pass.
+   * - R5-1
+     - The sequencer merge node was changed to register its pop decision a
+       cycle ahead, from every value that each child head can take next, and
+       a backlogged leaf now takes the delayed time as its key without a
+       compare. The review worked pushes into a child in the cycle its head
+       is popped, a push into an empty child beside a held head, both
+       children loading at once, a full output FIFO, the lone-head pass with
+       a clear time loading, reset release, equal stamps, a venue entering
+       and leaving backlog, a refilled entry and a time input standing still.
+       No case failed.
+     - none
+     - No fix needed. The grants equal those of the earlier node only while
+       the time input never decreases, which the specification requires.
+     - Node checker assertions that each registered decision equals the
+       compare of the current heads, and the leaf checker assertion that no
+       releasable entry is stamped after the delayed time; a side-by-side run
+       of the earlier and the new node and tree on random traffic
+       (4.1 million cycles, no mismatch); sequencer unit tests and the
+       top-level ordering and isolation tests. Pass.
