@@ -13,6 +13,7 @@ module gz_egress_fifo_chk #(
     input logic clk,
     input logic rst_n,
     input logic in_valid,
+    input logic [WIDTH-1:0] in_data,
     input logic out_valid,
     input logic out_ready,
     input logic [WIDTH-1:0] out_data,
@@ -71,6 +72,21 @@ module gz_egress_fifo_chk #(
     end
   end
 
+  // Count reads in flight
+  logic [SLOT_W+1:0] pending_count;
+
+  always_comb begin
+    pending_count = '0;
+    for (int stage = 0; stage < READ_LATENCY; stage++) begin
+      pending_count = pending_count + (SLOT_W + 2)'(read_pending[stage]);
+    end
+  end
+
+  // RAM slots between the read and write pointers
+  logic [ADDR_W:0] ram_distance;
+
+  assign ram_distance = (ADDR_W + 1)'(read_pointer) + (ADDR_W + 1)'(ram_count);
+
   // Ring slots between the read and write slots
   localparam logic [SLOT_W:0] RING_SIZE = HEAD_DEPTH;
   logic [SLOT_W:0] ring_distance;
@@ -78,6 +94,40 @@ module gz_egress_fifo_chk #(
   assign ring_distance = (write_slot >= read_slot) ?
       (SLOT_W + 1)'(write_slot) - (SLOT_W + 1)'(read_slot) :
       (SLOT_W + 1)'(write_slot) + RING_SIZE - (SLOT_W + 1)'(read_slot);
+
+  // Shadow the stored beats in arrival order
+  // Proofs leave the queue out and track two tagged beats instead.
+`ifndef FORMAL
+  localparam int SHADOW_DEPTH = DEPTH + HEAD_DEPTH + READ_LATENCY;
+  localparam int SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  logic [WIDTH-1:0] shadow[SHADOW_DEPTH];
+  logic [SHADOW_W-1:0] shadow_write;
+  logic [SHADOW_W-1:0] shadow_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_write <= '0;
+      shadow_read  <= '0;
+    end else begin
+      if (in_valid) begin
+        shadow_write <= (shadow_write == SHADOW_W'(SHADOW_DEPTH - 1)) ? '0 : shadow_write + 1'b1;
+      end
+      if (pop) begin
+        shadow_read <= (shadow_read == SHADOW_W'(SHADOW_DEPTH - 1)) ? '0 : shadow_read + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      shadow[shadow_write] <= in_data;
+    end
+  end
+
+  beats_leave_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !pop || (out_data == shadow[shadow_read]));
+`endif
 
   no_ram_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,8 +148,21 @@ module gz_egress_fifo_chk #(
 
   ring_consistent :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (SLOT_W + 1)'(head_count) == ((head_count == HEAD_COUNT_W'(HEAD_DEPTH)) ?
-      RING_SIZE : ring_distance));
+      ring_distance == ((head_count == HEAD_COUNT_W'(HEAD_DEPTH)) ?
+      '0 : (SLOT_W + 1)'(head_count)));
+
+  pointers_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_pointer == ADDR_W'((ram_distance >= (ADDR_W + 1)'(DEPTH)) ?
+      ram_distance - (ADDR_W + 1)'(DEPTH) : ram_distance));
+
+  head_holds_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (SLOT_W + 2)'(head_count) + pending_count <= (SLOT_W + 2)'(HEAD_DEPTH));
+
+  no_idle_backlog :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((ram_count != '0) && (head_count == '0) && (read_pending == '0) && !read_issue));
 
   no_same_word_access :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,6 +213,7 @@ bind gz_egress_fifo gz_egress_fifo_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .in_valid(in_valid),
+    .in_data(in_data),
     .out_valid(out_valid),
     .out_ready(out_ready),
     .out_data(out_data),

@@ -6,7 +6,8 @@ module gz_publisher_chk #(
     parameter int RESULT_W = gz_pkg::NBBO_RESULT_W,
     parameter int EGRESS_W = gz_pkg::NBBO_BEAT_W,
     parameter int ADDR_W = 13,
-    parameter int WINDOW_DEPTH = 3
+    parameter int WINDOW_DEPTH = 3,
+    parameter int WRITE_COPIES = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,7 +29,20 @@ module gz_publisher_chk #(
     input logic egress_tvalid,
     input logic egress_tready,
     input logic [EGRESS_W-1:0] egress_tdata,
-    input logic [1:0] returned
+    input logic [1:0] returned,
+
+    // Numbering and forwarding state
+    input logic check_publish,
+    input logic [gz_pkg::SEQ_W-1:0] sequence_counter,
+    input logic [gz_pkg::SEQ_W-1:0] beat_sequence,
+    input logic [WINDOW_DEPTH-1:0] forward_match,
+    input logic [WINDOW_DEPTH-1:0][ADDR_W-1:0] window_address,
+    input logic [RESULT_W-1:0] window_value,
+    input logic [WRITE_COPIES-1:0][ADDR_W-1:0] write_address_copy,
+    input logic [WRITE_COPIES-1:0][RESULT_W-1:0] write_value_copy,
+    input logic [2:0] fifo_head_count,
+    input logic [$clog2(EGRESS_DEPTH + 1)-1:0] fifo_ram_count,
+    input logic [1:0] fifo_read_pending
 );
 
   import gz_pkg::LOOKUP_LEAD;
@@ -174,6 +188,54 @@ module gz_publisher_chk #(
   gap_republished :
   cover property (@(posedge clk) disable iff (!rst_n) publish && op_gap && (result == last_value));
 
+  // Number beats in order into the egress FIFO
+  // The FIFO proof shows that beats leave in the order they enter, so this
+  // numbering is what makes the numbers at the port contiguous.
+  logic [COUNT_W-1:0] fifo_stored;
+  logic [WINDOW_DEPTH-1:0] expected_match;
+
+  assign fifo_stored = COUNT_W'(fifo_head_count) + COUNT_W'(fifo_ram_count)
+      + COUNT_W'(fifo_read_pending[0]) + COUNT_W'(fifo_read_pending[1]);
+
+  fifo_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) held == fifo_stored);
+
+  beat_numbered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !beat_valid || (beat_sequence == expected_sequence + SEQ_W'(held)));
+
+  counter_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sequence_counter == expected_sequence + SEQ_W'(held) + SEQ_W'(beat_valid));
+
+  check_stage_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!check_publish || (check_valid && !check_init)) && (!check_init || check_valid));
+
+  returned_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) returned != 2'd3);
+
+  // Match the window against the op at the change check
+  always_comb begin
+    expected_match[0] = check_valid && (window_address[0] == result_address);
+    for (int age = 1; age < WINDOW_DEPTH; age++) begin
+      expected_match[age] = window_address[age] == result_address;
+    end
+  end
+
+  forward_matches_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !result_valid || (forward_match == expected_match));
+
+  // Check the RAM write copies against the window
+  // Proofs run below the size that has more than one copy.
+  for (genvar copy = 0; copy < WRITE_COPIES; copy++) begin : g_copy
+    write_copy_matches :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (write_address_copy[copy] == window_address[0])
+        && (write_value_copy[copy] == window_value));
+  end
+
 endmodule
 
 bind gz_publisher gz_publisher_chk #(
@@ -182,7 +244,8 @@ bind gz_publisher gz_publisher_chk #(
     .RESULT_W(RESULT_W),
     .EGRESS_W(EGRESS_W),
     .ADDR_W(ADDR_W),
-    .WINDOW_DEPTH(WINDOW_DEPTH)
+    .WINDOW_DEPTH(WINDOW_DEPTH),
+    .WRITE_COPIES(WRITE_COPIES)
 ) u_gz_publisher_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -204,5 +267,16 @@ bind gz_publisher gz_publisher_chk #(
     .egress_tvalid(egress_tvalid),
     .egress_tready(egress_tready),
     .egress_tdata(egress_tdata),
-    .returned(returned)
+    .returned(returned),
+    .check_publish(check_publish),
+    .sequence_counter(sequence_counter),
+    .beat_sequence(beat_data[SEQ_W-1:0]),
+    .forward_match(forward_match),
+    .window_address(window_address),
+    .window_value(window_value[0]),
+    .write_address_copy(write_address_copy),
+    .write_value_copy(write_value_copy),
+    .fifo_head_count(u_egress_fifo.head_count),
+    .fifo_ram_count(u_egress_fifo.ram_count),
+    .fifo_read_pending(u_egress_fifo.read_pending)
 );

@@ -1,15 +1,20 @@
-# Egress FIFO order (beats leave in the order they came, none lost or
-# repeated) and no overflow, under the publisher's credit limit of depth + 1.
-# Bounded at 20 cycles from reset, depth 8, with 4-bit beats tagged in order.
+# Egress FIFO order: every beat leaves once, in arrival order, and none is
+# lost, under the publisher's credit limit of DEPTH + 1 beats.
+# Unbounded: k-induction at depth 3, with the step's invariants written as
+# assertions in the checker (pointers, counts) and the harness (the place of
+# each tagged beat in the stored stream).
+# Reduced to DEPTH 8 and 2-bit beats. Two beats chosen by a free input are
+# tagged 1 and 2 and all others carry 0, which covers every pair of beats
+# because the FIFO never looks at its data.
 [options]
-mode bmc
-depth 20
+mode prove
+depth 3
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -G DEPTH=8 -G WIDTH=4 gz_pkg.sv gz_ram_1r1w.sv gz_egress_fifo.sv gz_egress_fifo_chk.sv gz_egress_fifo_formal.sv --top gz_egress_fifo_formal
+read_slang -DFORMAL -G DEPTH=8 -G WIDTH=2 gz_pkg.sv gz_ram_1r1w.sv gz_egress_fifo.sv gz_egress_fifo_chk.sv gz_egress_fifo_layout.sv gz_egress_fifo_formal.sv --top gz_egress_fifo_formal
 prep -top gz_egress_fifo_formal
 memory_map
 opt -fast
@@ -19,4 +24,5 @@ opt -fast
 ../../rtl/gz_ram_1r1w.sv
 ../../rtl/gz_egress_fifo.sv
 ../../dv/checkers/gz_egress_fifo_chk.sv
+gz_egress_fifo_layout.sv
 gz_egress_fifo_formal.sv

@@ -1,18 +1,24 @@
-# Contiguous output sequence numbers, no egress overflow, credit conservation
+# Publisher: output numbering, credit conservation, no egress FIFO overflow
 # and the change check against a shadow of the last published results.
-# Bounded at 20 cycles from reset, nbbo build, 4 symbols, egress depth 8.
-# The cover proof shows the fullest egress RAM by step 15 and a pointer wrap
-# by step 17, so both lie inside this depth.
+# Unbounded: k-induction at depth 2, with the step's invariants written as
+# assertions in the checkers and the harness (credit model, lookup pipe, RAM
+# words and reads in flight against the shadow).
+# Reduced to the nbbo build, 4 symbols and an egress FIFO of depth 8. Results
+# and op fields are free at their full widths.
+# Numbers are checked where beats enter the egress FIFO. The port check
+# (sequence_contiguous) is left out here, because it follows from this one
+# and the FIFO order proof (gz_egress_fifo), which holds for any beat data.
 [options]
-mode bmc
-depth 20
+mode prove
+depth 2
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -G BUILD_SEL=0 -G NUM_SYMBOLS=4 -G EGRESS_DEPTH=8 gz_pkg.sv gz_result_if.sv gz_credit_if.sv gz_ram_1r1w.sv gz_egress_fifo.sv gz_publisher.sv gz_egress_fifo_chk.sv gz_publisher_chk.sv gz_publisher_formal.sv --top gz_publisher_formal
+read_slang -DFORMAL -G BUILD_SEL=0 -G NUM_SYMBOLS=4 -G EGRESS_DEPTH=8 gz_pkg.sv gz_result_if.sv gz_credit_if.sv gz_ram_1r1w.sv gz_egress_fifo.sv gz_publisher.sv gz_egress_fifo_chk.sv gz_publisher_chk.sv gz_publisher_formal.sv --top gz_publisher_formal
 prep -top gz_publisher_formal
+chformal -assert -remove gz_publisher_formal/*sequence_contiguous
 memory_map
 opt -fast
 

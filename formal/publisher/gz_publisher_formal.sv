@@ -113,19 +113,84 @@ module gz_publisher_formal #(
       .egress_tdata(egress_tdata)
   );
 
-  // Narrow the data
-  // Two result bits give every equal and unequal pattern that the change
-  // check can see, and the other fields do not steer control.
-  always_comb begin
-    assume (result[RESULT_W-1:2] == '0);
-    assume (op_stamp == '0);
-    assume (op_venue == '0);
-    assume (op_epoch == '0);
-  end
-
   // The model never holds more ops than credits
   always_comb begin
     if (rst_n) assert (outstanding <= CREDIT_W'(EGRESS_DEPTH + 1));
+  end
+
+  // Link the credit model and the lookup pipe to the publisher
+  localparam int CHECK_COUNT_W = 16;
+
+  logic [CHECK_COUNT_W-1:0] charged_in_pipe;
+
+  always_comb begin
+    charged_in_pipe = '0;
+    for (int stage = 0; stage < LOOKUP_LEAD; stage++) begin
+      charged_in_pipe += CHECK_COUNT_W'(valid_pipe[stage] && (kind_pipe[stage] != gz_pkg::OP_INIT));
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (outstanding == CREDIT_W'(dut.u_gz_publisher_chk.owed + charged_in_pipe));
+      assert (dut.lookup_address_pipe[0] == address_pipe[0]);
+      assert (dut.u_gz_publisher_chk.lookup_valid_pipe == valid_pipe);
+      assert (dut.u_gz_publisher_chk.lookup_address_pipe == address_pipe);
+    end
+  end
+
+  // Link the last-value RAM and the window to the shadow
+  // The RAM words hold the shadow except where the youngest window entry is
+  // still to be written, and each read in flight holds its word unless a
+  // write met it, in which case the window forwards.
+  localparam int WINDOW_DEPTH = LOOKUP_LEAD + 1;
+
+  logic [RESULT_W-1:0] last_word[NUM_SYMBOLS];
+  logic [WINDOW_DEPTH-1:0] window_latest;
+  logic first_overwritten;
+  logic second_overwritten;
+
+  always_comb begin
+    for (int symbol = 0; symbol < NUM_SYMBOLS; symbol++) begin
+      last_word[symbol] = dut.u_last_value.g_flops.memory[symbol];
+    end
+    for (int age = 0; age < WINDOW_DEPTH; age++) begin
+      window_latest[age] = dut.window_wrote[age];
+      for (int younger = 0; younger < age; younger++) begin
+        if (dut.window_wrote[younger]
+            && (dut.window_address[younger] == dut.window_address[age])) begin
+          window_latest[age] = 1'b0;
+        end
+      end
+    end
+    first_overwritten = dut.window_wrote[1] && (dut.window_address[1] == address_pipe[0]);
+    second_overwritten = (dut.window_wrote[1] && (dut.window_address[1] == address_pipe[1]))
+        || (dut.window_wrote[2] && (dut.window_address[2] == address_pipe[1]));
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int symbol = 0; symbol < NUM_SYMBOLS; symbol++) begin
+        if (dut.u_gz_publisher_chk.known[symbol]
+            && !(dut.window_wrote[0] && (dut.window_address[0] == ADDR_W'(symbol)))) begin
+          assert (last_word[symbol] == dut.u_gz_publisher_chk.shadow[symbol]);
+        end
+      end
+      for (int age = 0; age < WINDOW_DEPTH; age++) begin
+        if (window_latest[age]) begin
+          assert (dut.u_gz_publisher_chk.shadow[dut.window_address[age]] == dut.window_value[age]);
+        end
+      end
+      assert (dut.u_gz_publisher_chk.collision_pipe[0] == (valid_pipe[0] && first_overwritten));
+      assert (dut.u_gz_publisher_chk.collision_pipe[1] == (valid_pipe[1] && dut.window_wrote[2]
+          && (dut.window_address[2] == address_pipe[1])));
+      if (valid_pipe[0] && !first_overwritten) begin
+        assert (dut.u_last_value.first_stage == last_word[address_pipe[0]]);
+      end
+      if (valid_pipe[1] && !second_overwritten) begin
+        assert (dut.u_last_value.read_data == last_word[address_pipe[1]]);
+      end
+    end
   end
 
 endmodule
