@@ -8,12 +8,20 @@ TOP := gz_nbbo_top
 
 build_param = $(if $(filter montage,$(1)),1,0)
 
-.PHONY: all lint lint-verilator lint-slang elab test formal mutants clean
+.PHONY: all lint lint-format lint-verilator lint-slang elab test formal mutants clean
 
 all: lint elab test
 
-# Lint every shipped build
-lint: lint-verilator lint-slang
+# Lint every shipped build and check the RTL's formatting
+lint: lint-format lint-verilator lint-slang
+
+lint-format:
+	@echo "lint: verible format check of rtl/"
+	@status=0; \
+	for file in rtl/*.sv rtl/macros/*.sv; do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "lint: $$file is not formatted"; status=1; }; \
+	done; \
+	exit $$status
 
 lint-verilator:
 	@for build in $(BUILDS); do \

@@ -508,7 +508,7 @@ module gz_csr #(
   // carry the new set, which only delays the clear by one op. Ops reach the
   // check and beats leave the port in issue order, so the first events after
   // the copy belong to the older ops.
-  assign old_checked = credit.checked && (older_ops != '0);
+  assign old_checked  = credit.checked && (older_ops != '0);
   assign old_departed = credit.departed && (older_beats != '0);
 
   always_ff @(posedge clk) begin
@@ -552,7 +552,7 @@ module gz_csr #(
       resync_pulse   <= '0;
     end else begin
       resync_pending <= (resync_pending & ~(events.resynced & ~resync_pulse)) | resync_set;
-      resync_pulse <= resync_set;
+      resync_pulse   <= resync_set;
     end
   end
 

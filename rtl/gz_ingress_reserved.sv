@@ -105,7 +105,7 @@ module gz_ingress_reserved #(
   // The stamp feeds the sequencer's key compare, so it is loaded from the slot
   // the release pointer moves to, or from the entry stored in the same cycle.
   assign release_after = release_pointer + 1'b1;
-  assign store_stamp = write_valid ? write_entry.stamp : land_entry.stamp;
+  assign store_stamp   = write_valid ? write_entry.stamp : land_entry.stamp;
 
   always_ff @(posedge clk) begin
     if (release_take) begin

@@ -1,7 +1,7 @@
 // Issue stage and slot use
 
 module gz_issue #(
-    parameter int EGRESS_DEPTH = gz_pkg::EGRESS_DEPTH,
+    parameter  int EGRESS_DEPTH  = gz_pkg::EGRESS_DEPTH,
     localparam int OUTSTANDING_W = $clog2(gz_pkg::EGRESS_DEPTH + 2) + 1
 ) (
     input logic clk,
@@ -22,8 +22,8 @@ module gz_issue #(
     output logic            sweep_take,
 
     // Egress credit
-    output logic                     issue,
-    input  logic [              1:0] returned,
+    output logic       issue,
+    input  logic [1:0] returned,
 
     // Tree roots
     input  logic           credit_root_valid,
@@ -97,11 +97,11 @@ module gz_issue #(
 
   // Choose the op kind of this cycle
   always_comb begin
-    chosen_valid = 1'b1;
-    chosen_kind = OP_UPDATE;
+    chosen_valid  = 1'b1;
+    chosen_kind   = OP_UPDATE;
     chosen_symbol = sweep_symbol;
     if (init_active) begin
-      chosen_kind = OP_INIT;
+      chosen_kind   = OP_INIT;
       chosen_symbol = init_symbol;
     end else if (sweep_slot) begin
       chosen_kind = OP_SWEEP;
@@ -127,10 +127,10 @@ module gz_issue #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       staged_valid <= 1'b0;
-      staged_kind <= OP_INIT;
+      staged_kind  <= OP_INIT;
     end else begin
       staged_valid <= chosen_valid;
-      staged_kind <= chosen_kind;
+      staged_kind  <= chosen_kind;
     end
   end
 
@@ -145,10 +145,10 @@ module gz_issue #(
     quote = '0;
     if (staged_live && !head.clear) begin
       quote.quote_time = head.stamp;
-      quote.ask_size = head.ask_size;
-      quote.bid_size = head.bid_size;
-      quote.ask_price = head.ask_price;
-      quote.bid_price = head.bid_price;
+      quote.ask_size   = head.ask_size;
+      quote.bid_size   = head.bid_size;
+      quote.ask_price  = head.ask_price;
+      quote.bid_price  = head.bid_price;
     end
   end
 

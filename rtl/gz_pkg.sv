@@ -97,8 +97,8 @@ package gz_pkg;
   // One venue column of a quote table row
   typedef struct packed {
     stamp_t quote_time;
-    size_t ask_size;
-    size_t bid_size;
+    size_t  ask_size;
+    size_t  bid_size;
     price_t ask_price;
     price_t bid_price;
   } column_t;
@@ -142,9 +142,9 @@ package gz_pkg;
   // Best quote of one side
   typedef struct packed {
     venue_t venue;
-    size_t size;
+    size_t  size;
     price_t price;
-    logic valid;
+    logic   valid;
   } side_best_t;
 
   // Consolidated nbbo result, compared for change suppression

@@ -4,7 +4,7 @@ interface gz_row_if;
   import gz_pkg::*;
 
   logic valid;
-  op_t op;
+  op_t  op;
   row_t row;
 
   modport source(output valid, output op, output row);

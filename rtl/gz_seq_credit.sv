@@ -39,7 +39,7 @@ module gz_seq_credit
   end
 
   // Pay, earn and cap
-  assign spent = pay ? balance - UNIT : balance;
+  assign spent  = pay ? balance - UNIT : balance;
   assign earned = slot ? spent + BALANCE_W'(share) : spent;
 
   always_ff @(posedge clk) begin
