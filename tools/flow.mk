@@ -12,7 +12,7 @@ elab:
 
 # Check that every tool of the flow is installed
 tools-check:
-	@for tool in verilator slang $(GATESYN) poppy sby yosys eqy; do \
+	@for tool in verilator slang verible-verilog-format $(GATESYN) poppy sby yosys eqy; do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@echo "tools-check: every tool found"
