@@ -459,7 +459,8 @@ Registers
 ======== ============== ====== ============ ==============================================
 Address  Name           Access Reset        Description
 ======== ============== ====== ============ ==============================================
-0x000    ID             RO     0x475A0100   block identifier and version
+0x000    ID             RO     0x475A0100   [31:16] block code 0x475A, [15:8] major and
+                                            [7:0] minor version, 1.0 in this release
 0x004    BUILD          RO     see text     [0] build, [15:8] NUM_VENUES, [31:16] NUM_SYMBOLS
 0x008    COMMIT         WO     0            [0] write 1 to commit the shadow set
 0x00C    STATUS         RO     0            [0] INIT_DONE, [1] COMMIT_PENDING,

@@ -296,7 +296,11 @@ package gz_pkg;
   localparam logic [AXIL_ADDR_W-1:0] OFFSET_DROPPED = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] OFFSET_MAX_DEPTH = 12'h018;
 
-  localparam logic [31:0] BLOCK_ID = 32'h475A_0100;
+  // Block code "GZ" and release 1.0
+  localparam logic [15:0] BLOCK_CODE = 16'h475A;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
+  localparam logic [31:0] BLOCK_ID = {BLOCK_CODE, VERSION_MAJOR, VERSION_MINOR};
   localparam int COUNTER_W = 48;
   localparam int DEPTH_W = 10;
 

@@ -22,6 +22,11 @@
 
 #define GZ_ID_VALUE             0x475A0100u
 
+/* ID fields */
+#define GZ_ID_CODE(r)           (((r) >> 16) & 0xFFFFu)
+#define GZ_ID_MAJOR(r)          (((r) >> 8) & 0xFFu)
+#define GZ_ID_MINOR(r)          ((r) & 0xFFu)
+
 /* BUILD fields */
 #define GZ_BUILD_MONTAGE        (1u << 0)
 #define GZ_BUILD_VENUES(r)      (((r) >> 8) & 0xFFu)
