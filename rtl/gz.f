@@ -8,6 +8,7 @@ rtl/gz_credit_if.sv
 rtl/gz_op_if.sv
 rtl/gz_row_if.sv
 rtl/gz_result_if.sv
+rtl/macros/gz_regfile_model.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/gz_ram_1r1w.sv

@@ -78,6 +78,29 @@ module gz_csr #(
   import gz_pkg::OFFSET_SHARE;
   import gz_pkg::OFFSET_CREDIT_MAX;
   import gz_pkg::OFFSET_POOL_LIMIT;
+  import gz_pkg::register_e;
+  import gz_pkg::REG_NONE;
+  import gz_pkg::REG_ID;
+  import gz_pkg::REG_BUILD;
+  import gz_pkg::REG_COMMIT;
+  import gz_pkg::REG_STATUS;
+  import gz_pkg::REG_EPOCH;
+  import gz_pkg::REG_HALT;
+  import gz_pkg::REG_STALE;
+  import gz_pkg::REG_GAP;
+  import gz_pkg::REG_COMMIT_ERROR;
+  import gz_pkg::REG_RESYNC;
+  import gz_pkg::REG_OUT_SEQ_LO;
+  import gz_pkg::REG_OUT_SEQ_HI;
+  import gz_pkg::REG_COUNTER_CLEAR;
+  import gz_pkg::REG_VENUE_MASK;
+  import gz_pkg::REG_TIE_RULE;
+  import gz_pkg::REG_STALE_TIMEOUT;
+  import gz_pkg::REG_RANK;
+  import gz_pkg::REG_SHARE;
+  import gz_pkg::REG_CREDIT_MAX;
+  import gz_pkg::REG_POOL_LIMIT;
+  import gz_pkg::REG_COUNTER;
 
   typedef logic [AXIL_ADDR_W-1:0] addr_t;
   typedef logic [AXIL_DATA_W-1:0] data_t;
@@ -105,31 +128,6 @@ module gz_csr #(
   localparam logic [CREDIT_MAX_W-1:0] CREDIT_MAX_LIMIT = CREDIT_MAX_W'(RESERVED_DEPTH);
 
   localparam data_t BUILD_WORD = {16'(NUM_SYMBOLS), 8'(NUM_VENUES), 7'd0, 1'(BUILD)};
-
-  typedef enum logic [4:0] {
-    REG_NONE,
-    REG_ID,
-    REG_BUILD,
-    REG_COMMIT,
-    REG_STATUS,
-    REG_EPOCH,
-    REG_HALT,
-    REG_STALE,
-    REG_GAP,
-    REG_COMMIT_ERROR,
-    REG_RESYNC,
-    REG_OUT_SEQ_LO,
-    REG_OUT_SEQ_HI,
-    REG_COUNTER_CLEAR,
-    REG_VENUE_MASK,
-    REG_TIE_RULE,
-    REG_STALE_TIMEOUT,
-    REG_RANK,
-    REG_SHARE,
-    REG_CREDIT_MAX,
-    REG_POOL_LIMIT,
-    REG_COUNTER
-  } register_e;
 
   typedef struct packed {
     register_e name;

@@ -296,6 +296,32 @@ package gz_pkg;
   localparam logic [AXIL_ADDR_W-1:0] OFFSET_DROPPED = 12'h010;
   localparam logic [AXIL_ADDR_W-1:0] OFFSET_MAX_DEPTH = 12'h018;
 
+  // Registers as decoded from an address
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_BUILD,
+    REG_COMMIT,
+    REG_STATUS,
+    REG_EPOCH,
+    REG_HALT,
+    REG_STALE,
+    REG_GAP,
+    REG_COMMIT_ERROR,
+    REG_RESYNC,
+    REG_OUT_SEQ_LO,
+    REG_OUT_SEQ_HI,
+    REG_COUNTER_CLEAR,
+    REG_VENUE_MASK,
+    REG_TIE_RULE,
+    REG_STALE_TIMEOUT,
+    REG_RANK,
+    REG_SHARE,
+    REG_CREDIT_MAX,
+    REG_POOL_LIMIT,
+    REG_COUNTER
+  } register_e;
+
   // Block code "GZ" and release 1.0
   localparam logic [15:0] BLOCK_CODE = 16'h475A;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;

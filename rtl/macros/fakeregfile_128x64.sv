@@ -12,30 +12,20 @@ module fakeregfile_128x64 (
     input logic [63:0] wmask_in
 );
 
-  logic [63:0] memory[128];
-
-  // Write the masked bits
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      memory[waddr_in] <= (memory[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // Read, corrupting undefined cases
-  // Bits written at the address being read come out inverted, and a cycle
-  // without a read shifts the output left with its inverted top bit fed back.
-  // The macro defines neither case. The shift gives no word twice within 127
-  // idle cycles, zero words included.
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      if (wen_in && (waddr_in == raddr_in)) begin
-        rdata_out <= memory[raddr_in] ^ wmask_in;
-      end else begin
-        rdata_out <= memory[raddr_in];
-      end
-    end else begin
-      rdata_out <= {rdata_out[62:0], ~rdata_out[63]};
-    end
-  end
+  // Share the body with the other macro
+  // Synthesis puts the PDK cell in place of this module by its name.
+  gz_regfile_model #(
+      .WORDS(128)
+  ) u_model (
+      .rclk(rclk),
+      .ren_in(ren_in),
+      .raddr_in(raddr_in),
+      .rdata_out(rdata_out),
+      .wclk(wclk),
+      .wen_in(wen_in),
+      .waddr_in(waddr_in),
+      .wdata_in(wdata_in),
+      .wmask_in(wmask_in)
+  );
 
 endmodule

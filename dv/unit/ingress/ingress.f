@@ -3,6 +3,7 @@ rtl/gz_config_if.sv
 rtl/gz_state_if.sv
 rtl/gz_event_if.sv
 rtl/gz_queue_if.sv
+rtl/macros/gz_regfile_model.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv
 rtl/gz_ram_1r1w.sv
