@@ -449,27 +449,13 @@ module gz_cover_chk #(
 
   cp_sweep_slot : cover property (@(posedge clk) disable iff (!rst_n) u_sequencer.u_issue.sweep_slot);
 
-  // Lone-head pass
-  // A node has no flag for it. The pass is a pop of the only valid child
-  // while the other child is pending, which the clear-time compare allows.
+  // Lone-head pass, as flagged by each node checker
   logic [NUM_VENUES-1:1] credit_pass;
   logic [NUM_VENUES-1:1] spare_pass;
 
   for (genvar node = 1; node < NUM_VENUES; node++) begin : g_node
-    assign credit_pass[node] =
-        (u_sequencer.u_credit_tree.g_node[node].u_node.left_pop
-         && !u_sequencer.u_credit_tree.g_node[node].u_node.right_valid
-         && u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.right_pending)
-        || (u_sequencer.u_credit_tree.g_node[node].u_node.right_pop
-         && !u_sequencer.u_credit_tree.g_node[node].u_node.left_valid
-         && u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_pending);
-    assign spare_pass[node] =
-        (u_sequencer.u_spare_tree.g_node[node].u_node.left_pop
-         && !u_sequencer.u_spare_tree.g_node[node].u_node.right_valid
-         && u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.right_pending)
-        || (u_sequencer.u_spare_tree.g_node[node].u_node.right_pop
-         && !u_sequencer.u_spare_tree.g_node[node].u_node.left_valid
-         && u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_pending);
+    assign credit_pass[node] = u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.lone_pass;
+    assign spare_pass[node] = u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.lone_pass;
   end
 
   cp_lone_head_pass :
@@ -499,52 +485,51 @@ module gz_cover_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       !u_sequencer.u_issue.init_active && !u_sequencer.u_issue.slot && issue_waiting);
 
-  // Register accesses by the register enumeration of the control block
-  // The values follow the order of register_e in gz_csr.
-  logic [4:0] read_name;
-  logic [4:0] write_name;
+  // Register accesses by decoded name
+  register_e read_name;
+  register_e write_name;
 
   assign read_name  = u_csr.read_decoded.name;
   assign write_name = u_csr.write_decoded.name;
 
   covergroup cg_register @(posedge clk);
     cp_reg_read : coverpoint read_name iff (rst_n && u_csr.read_pending) {
-      bins REG_ID = {1};
-      bins REG_BUILD = {2};
-      bins REG_COMMIT = {3};
-      bins REG_STATUS = {4};
-      bins REG_EPOCH = {5};
-      bins REG_HALT = {6};
-      bins REG_STALE = {7};
-      bins REG_GAP = {8};
-      bins REG_COMMIT_ERROR = {9};
-      bins REG_RESYNC = {10};
-      bins REG_OUT_SEQ_LO = {11};
-      bins REG_OUT_SEQ_HI = {12};
-      bins REG_COUNTER_CLEAR = {13};
-      bins REG_VENUE_MASK = {14};
-      bins REG_TIE_RULE = {15};
-      bins REG_STALE_TIMEOUT = {16};
-      bins REG_RANK = {17};
-      bins REG_SHARE = {18};
-      bins REG_CREDIT_MAX = {19};
-      bins REG_POOL_LIMIT = {20};
-      bins REG_COUNTER = {21};
+      bins REG_ID = {REG_ID};
+      bins REG_BUILD = {REG_BUILD};
+      bins REG_COMMIT = {REG_COMMIT};
+      bins REG_STATUS = {REG_STATUS};
+      bins REG_EPOCH = {REG_EPOCH};
+      bins REG_HALT = {REG_HALT};
+      bins REG_STALE = {REG_STALE};
+      bins REG_GAP = {REG_GAP};
+      bins REG_COMMIT_ERROR = {REG_COMMIT_ERROR};
+      bins REG_RESYNC = {REG_RESYNC};
+      bins REG_OUT_SEQ_LO = {REG_OUT_SEQ_LO};
+      bins REG_OUT_SEQ_HI = {REG_OUT_SEQ_HI};
+      bins REG_COUNTER_CLEAR = {REG_COUNTER_CLEAR};
+      bins REG_VENUE_MASK = {REG_VENUE_MASK};
+      bins REG_TIE_RULE = {REG_TIE_RULE};
+      bins REG_STALE_TIMEOUT = {REG_STALE_TIMEOUT};
+      bins REG_RANK = {REG_RANK};
+      bins REG_SHARE = {REG_SHARE};
+      bins REG_CREDIT_MAX = {REG_CREDIT_MAX};
+      bins REG_POOL_LIMIT = {REG_POOL_LIMIT};
+      bins REG_COUNTER = {REG_COUNTER};
     }
     cp_reg_write : coverpoint write_name iff (rst_n && u_csr.write_go) {
-      bins REG_COMMIT = {3};
-      bins REG_HALT = {6};
-      bins REG_GAP = {8};
-      bins REG_COMMIT_ERROR = {9};
-      bins REG_RESYNC = {10};
-      bins REG_COUNTER_CLEAR = {13};
-      bins REG_VENUE_MASK = {14};
-      bins REG_TIE_RULE = {15};
-      bins REG_STALE_TIMEOUT = {16};
-      bins REG_RANK = {17};
-      bins REG_SHARE = {18};
-      bins REG_CREDIT_MAX = {19};
-      bins REG_POOL_LIMIT = {20};
+      bins REG_COMMIT = {REG_COMMIT};
+      bins REG_HALT = {REG_HALT};
+      bins REG_GAP = {REG_GAP};
+      bins REG_COMMIT_ERROR = {REG_COMMIT_ERROR};
+      bins REG_RESYNC = {REG_RESYNC};
+      bins REG_COUNTER_CLEAR = {REG_COUNTER_CLEAR};
+      bins REG_VENUE_MASK = {REG_VENUE_MASK};
+      bins REG_TIE_RULE = {REG_TIE_RULE};
+      bins REG_STALE_TIMEOUT = {REG_STALE_TIMEOUT};
+      bins REG_RANK = {REG_RANK};
+      bins REG_SHARE = {REG_SHARE};
+      bins REG_CREDIT_MAX = {REG_CREDIT_MAX};
+      bins REG_POOL_LIMIT = {REG_POOL_LIMIT};
     }
   endgroup
 

@@ -30,6 +30,7 @@ module gz_seq_node_chk
   logic right_before_clear;
   logic left_wins;
   logic right_wins;
+  logic lone_pass;
 
   // Register what climbs below each child, as the pop rule reads it
   always_ff @(posedge clk) begin
@@ -50,6 +51,12 @@ module gz_seq_node_chk
       (right_valid ? !heads_right_older : (!right_pending || left_before_clear));
   assign right_wins = right_valid &&
       (left_valid ? heads_right_older : (!left_pending || right_before_clear));
+
+  // Flag a lone-head pass for the cover points
+  // The node has no flag for it. The pass is a pop of the only valid child
+  // while the other child is pending, which the clear-time compare allows.
+  assign lone_pass = (left_pop && !right_valid && right_pending)
+      || (right_pop && !left_valid && left_pending);
 
   // Registered decisions equal the decisions on the current heads
   a_right_older :

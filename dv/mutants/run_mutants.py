@@ -9,6 +9,8 @@ import shutil
 import subprocess
 import sys
 
+from fault_copy import fresh_copy, replace_line
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
 TABLE = HERE / "mutants.tsv"
@@ -80,8 +82,7 @@ def prove(row: dict) -> tuple[str, str]:
     number = locate(lines, row)
     if number < 0:
         return "gone", "line no longer matches the table"
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+    replace_line(lines, number, row["new"])
     mutant = "".join(lines).replace(f"module {module}", f"module {module}_mutant", 1)
     shutil.copy(ROOT / "rtl" / "gz_pkg.sv", work / "gz_pkg.sv")
     shutil.copy(source, work / source.name)
@@ -101,21 +102,13 @@ def prove(row: dict) -> tuple[str, str]:
 def run(row: dict) -> tuple[str, str]:
     # Apply the fault to a copy of the tree
     tree = WORK / row["id"]
-    shutil.rmtree(tree, ignore_errors=True)
-    tree.mkdir(parents=True)
-    for name in COPY:
-        source = ROOT / name
-        if source.is_dir():
-            shutil.copytree(source, tree / name, ignore=shutil.ignore_patterns("__pycache__"))
-        else:
-            shutil.copy(source, tree / name)
+    fresh_copy(ROOT, tree, COPY)
     target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     number = locate(lines, row)
     if number < 0:
         return "gone", "line no longer matches the table"
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+    replace_line(lines, number, row["new"])
     target.write_text("".join(lines))
 
     # Run the test named in the table against the copy

@@ -6,10 +6,11 @@ import concurrent.futures
 import csv
 import pathlib
 import re
-import shutil
 import subprocess
 import sys
 import time
+
+from fault_copy import fresh_copy, replace_line
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).resolve().parent / "planted.tsv"
@@ -28,18 +29,13 @@ def run(row: dict) -> tuple[bool, str, float]:
     # Apply the fault to a copy of the tree
     start = time.monotonic()
     tree = WORK / row["id"]
-    shutil.rmtree(tree, ignore_errors=True)
-    tree.mkdir(parents=True)
-    for name in COPY:
-        shutil.copytree(ROOT / name, tree / name, ignore=shutil.ignore_patterns("__pycache__"))
+    fresh_copy(ROOT, tree, COPY)
     target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
     if len(matches) != 1:
         return False, f"the old line occurs {len(matches)} times in {row['file']}", 0.0
-    number = matches[0]
-    indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
+    replace_line(lines, matches[0], row["new"])
     target.write_text("".join(lines))
 
     # Run the proof on the copy as a bounded check from reset, with an engine

@@ -144,6 +144,13 @@ module tb_gz_ingress;
     send_queue[venue].push_back(record);
   endtask
 
+  // Queue one fixed quote per sequence number
+  task automatic send_numbered(int venue, int symbol, longint unsigned numbers[$]);
+    foreach (numbers[index]) begin
+      send(venue, make_update(venue, numbers[index], symbol, 100, 101, 1, 1));
+    end
+  endtask
+
   task automatic send_updates(int venue, int count);
     for (int i = 0; i < count; i++) begin
       int bid;
@@ -674,16 +681,10 @@ module tb_gz_ingress;
     longint unsigned base;
     start_test("sequence_numbers");
     base = 64'd5000;
-    send(2, make_update(2, base, 7, 100, 101, 1, 1));
-    send(2, make_update(2, base + 1, 7, 100, 101, 1, 1));
-    send(2, make_update(2, base + 1, 7, 100, 101, 1, 1));
-    send(2, make_update(2, base - 3, 7, 100, 101, 1, 1));
-    send(2, make_update(2, base + 5, 8, 100, 101, 1, 1));
-    send(2, make_update(2, base + 6, 8, 100, 101, 1, 1));
+    send_numbered(2, 7, {base, base + 1, base + 1, base - 3});
+    send_numbered(2, 8, {base + 5, base + 6});
     send(2, make_heartbeat(2));
-    send(2, make_update(2, base + 7, 9, 100, 101, 1, 1));
-    send(2, make_update(2, 64'hFFFF_FFFF_FFFF_FFFE, 9, 100, 101, 1, 1));
-    send(2, make_update(2, 64'hFFFF_FFFF_FFFF_FFFF, 9, 100, 101, 1, 1));
+    send_numbered(2, 9, {base + 7, 64'hFFFF_FFFF_FFFF_FFFE, 64'hFFFF_FFFF_FFFF_FFFF});
     settle();
     expect_count("stored", 2, count_stored[2], 7);
     expect_count("rejected", 2, count_rejected[2], 2);
@@ -695,15 +696,9 @@ module tb_gz_ingress;
   // Numbers whose halves differ in both directions, back to back
   task automatic test_sequence_halves();
     start_test("sequence_halves");
-    send(3, make_update(3, 64'h1_FFFF_FFFE, 4, 100, 101, 1, 1));
-    send(3, make_update(3, 64'h1_FFFF_FFFF, 4, 100, 101, 1, 1));
-    send(3, make_update(3, 64'h2_0000_0000, 4, 100, 101, 1, 1));
-    send(3, make_update(3, 64'h1_FFFF_FFFF, 4, 100, 101, 1, 1));
-    send(3, make_update(3, 64'h2_0000_0000, 4, 100, 101, 1, 1));
-    send(3, make_update(3, 64'h3_0000_0000, 4, 100, 101, 1, 1));
-    send(3, make_update(3, 64'h3_0000_0001, 4, 100, 101, 1, 1));
-    send(3, make_update(3, 64'h2_FFFF_FFFF, 4, 100, 101, 1, 1));
-    send(3, make_update(3, 64'h3_0000_0002, 4, 100, 101, 1, 1));
+    send_numbered(3, 4, {64'h1_FFFF_FFFE, 64'h1_FFFF_FFFF, 64'h2_0000_0000, 64'h1_FFFF_FFFF,
+                         64'h2_0000_0000, 64'h3_0000_0000, 64'h3_0000_0001, 64'h2_FFFF_FFFF,
+                         64'h3_0000_0002});
     settle();
     expect_count("stored", 3, count_stored[3], 6);
     expect_count("rejected", 3, count_rejected[3], 3);

@@ -645,6 +645,23 @@ module tb_gz_sequencer;
     repeat (count) @(negedge clk);
   endtask
 
+  // Give venues from first up random traffic at one rate
+  task automatic random_traffic(int first, int venue_rate);
+    for (int v = first; v < VENUES; v++) begin
+      traffic[v] = TRAFFIC_RANDOM;
+      rate[v] = venue_rate;
+    end
+  endtask
+
+  // Fail for each venue from first up that left its share
+  function automatic void expect_conforming(int first, string what);
+    for (int v = first; v < VENUES; v++) begin
+      if (!ref_conforming[v]) begin
+        fail($sformatf("venue %0d %s", v, what));
+      end
+    end
+  endfunction
+
   // Init ops come first, one a cycle
   task automatic test_init();
     $display("test init: 300 init ops, then idle");
@@ -664,19 +681,12 @@ module tb_gz_sequencer;
     $display("test conforming: 16 venues within shares for %0d cycles", cycles);
     set_config(14, 8);
     reset_all(40, 3);
-    for (int v = 0; v < VENUES; v++) begin
-      traffic[v] = TRAFFIC_RANDOM;
-      rate[v] = 3500;
-    end
+    random_traffic(0, 3500);
     wait_init();
     traffic_on = 1'b1;
     run_cycles(cycles);
     drain(2000);
-    for (int v = 0; v < VENUES; v++) begin
-      if (!ref_conforming[v]) begin
-        fail($sformatf("venue %0d left its share in a conforming test", v));
-      end
-    end
+    expect_conforming(0, "left its share in a conforming test");
     $display("  issued %0d entries, worst isolation count %0d", sum_issued(), worst_isolation);
     finish_test("conforming");
   endtask
@@ -695,10 +705,7 @@ module tb_gz_sequencer;
     $display("test sweep_backpressure: sweep with egress held %0d%% of cycles", 30);
     set_config(14, 8);
     reset_all(40, 1);
-    for (int v = 0; v < VENUES; v++) begin
-      traffic[v] = TRAFFIC_RANDOM;
-      rate[v] = 4000;
-    end
+    random_traffic(0, 4000);
     traffic[3] = TRAFFIC_FLOOD;
     wait_init();
     sweep_active = 1'b1;
@@ -783,11 +790,7 @@ module tb_gz_sequencer;
     run_cycles(cycles);
     sweep_active = 1'b0;
     drain(4000);
-    for (int v = 1; v < VENUES; v++) begin
-      if (!ref_conforming[v]) begin
-        fail($sformatf("venue %0d ran out of credit during the sweep", v));
-      end
-    end
+    expect_conforming(1, "ran out of credit during the sweep");
     $display("  lowest conforming balance %0d, sweep ops %0d, venue 0 grants %0d", lowest_balance(1),
              sweep_ops, live_grants[0]);
     finish_test("sweep_credit");
@@ -814,10 +817,7 @@ module tb_gz_sequencer;
     rng_state = 32'(seed) * 32'd2654435761 + 32'd1;
     traffic_state = 32'(seed) * 32'd40503 + 32'd7;
     traffic[0] = flood ? TRAFFIC_FLOOD : TRAFFIC_OFF;
-    for (int v = 1; v < VENUES; v++) begin
-      traffic[v] = TRAFFIC_RANDOM;
-      rate[v] = 65536 * 40 / 100 / (VENUES - 1);
-    end
+    random_traffic(1, 65536 * 40 / 100 / (VENUES - 1));
     wait_init();
     traffic_on = 1'b1;
     run_cycles(cycles);
@@ -835,12 +835,10 @@ module tb_gz_sequencer;
       unloaded_worst[v] = worst_latency[v];
     end
     run_isolation(1'b1, cycles, 11);
+    expect_conforming(1, "did not stay within its share");
     extra = 0;
     extra_venue = 0;
     for (int v = 1; v < VENUES; v++) begin
-      if (!ref_conforming[v]) begin
-        fail($sformatf("venue %0d did not stay within its share", v));
-      end
       if (worst_latency[v] - unloaded_worst[v] > extra) begin
         extra = worst_latency[v] - unloaded_worst[v];
         extra_venue = v;
@@ -871,10 +869,7 @@ module tb_gz_sequencer;
     $display("test reset_mid_traffic: reset during a flood, then traffic right after init");
     set_config(14, 8);
     reset_all(40, 2);
-    for (int v = 0; v < VENUES; v++) begin
-      traffic[v] = TRAFFIC_RANDOM;
-      rate[v] = 5000;
-    end
+    random_traffic(0, 5000);
     traffic[5] = TRAFFIC_FLOOD;
     wait_init();
     traffic_on = 1'b1;
@@ -883,10 +878,7 @@ module tb_gz_sequencer;
     if (op_bus.valid || queue_bus.pop_valid || dut.u_issue.outstanding != '0 || credit_bus.issue) begin
       fail("outputs active in the first cycle after reset");
     end
-    for (int v = 0; v < VENUES; v++) begin
-      traffic[v] = TRAFFIC_RANDOM;
-      rate[v] = 5000;
-    end
+    random_traffic(0, 5000);
     while (init_active) begin
       @(negedge clk);
     end
