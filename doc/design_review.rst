@@ -4,13 +4,15 @@ Design review
 The plan of the block was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan, also by
-reading alone, added the R2 cases. Every DR and R2 row held for the plan as
-it was written, and the fix named in the row is the one the design carries.
-Later changes to the design's structure were reviewed the same way: R3-1 and
-R4-1 are faults found in the design, and R5-1 records a review of the
-registered merge node that found none. The last column names the test, proof
-or assertion that exercises the case, and what it showed when it was last
-run.
+reading alone, added the R2 cases. Every DR and R2 row held for the plan as it
+was written, and the fix named in the row is the one the design carries, apart
+from DR-5, whose fix R2-2 replaced. Later changes to the design's structure
+were reviewed the same way: R3-1 and R4-1 are faults found in the design, and
+R5-1 records a review of the registered merge node that found none. The R6
+rows are faults in the specification's sequencer promises, found by
+top-level tests written from the specification alone. The last
+column names the test, proof or assertion that exercises the case, and what it
+showed when it was last run.
 
 Findings
 --------
@@ -35,7 +37,9 @@ Findings
        occupied, the venue has pool entries or a refill is in flight. A
        refill reserves its slot when issued and lowers the pool count when it
        lands.
-     - Ingress unit tests ``spill_waits_newer_arrives`` and ``last_refill_meets_arrival`` with the ingress checker's direct-write assertion; top-level ``pool_fill_running``. Pass.
+     - ``unit_ingress`` cases ``spill_waits_newer_arrives`` and
+       ``last_refill_meets_arrival`` with the ingress checker's direct-write
+       assertion; top-level ``pool_fill_running``. Pass.
    * - DR-2
      - A flooding venue lives in the pool, and each refill needs the link
        word read by the one before. A two-cycle macro read limits it to one
@@ -43,16 +47,19 @@ Findings
      - serious
      - Link array and free list are flops with a one-cycle chase. Tokens are
        released only for entries already in the reserved queue.
-     - Ingress unit test ``pool_refill_rate`` (one refill a cycle); top-level ``isolation_loaded`` (venue 0 at 0.604 of slots). Pass.
+     - ``unit_ingress`` case ``pool_refill_rate`` (one refill a cycle);
+       top-level ``isolation_loaded`` (venue 0 at 0.604 of slots). Pass.
    * - DR-3
      - One pending flag per subtree is shared by both trees. A flooding
        venue always has unreleased entries, so its flag blocks the credit tree
        and conforming tokens never reach the root. Two sibling venues in
        different trees can block each other forever.
      - serious
-     - Each tree has its own registered pending flag per subtree, with
-       credit-tree and spare-tree conditions.
-     - Sequencer checker and the work-conservation proof (``formal/sequencer``); unit test ``isolation``. Pass.
+     - Each tree has its own pending flag per subtree. It is set by a token
+       in a node below, or by a leaf with an unreleased entry and at least
+       one credit (credit tree) or less than one credit (spare tree).
+     - Sequencer checker and the work-conservation proof
+       (``formal/sequencer``); ``unit_sequencer`` case ``isolation``. Pass.
    * - DR-4
      - A flooding venue with share 151 carries the stamps of a backlog about
        450 cycles old, so its credit tokens beat every fresh conforming token
@@ -60,14 +67,18 @@ Findings
      - serious
      - A backlogged venue keys its tokens by the later of the stamp and the
        current time (see R2-1 for the time used).
-     - Sequencer unit test ``isolation``; top-level ``isolation_loaded`` against ``isolation_baseline``. Pass.
+     - ``unit_sequencer`` case ``isolation``; top-level ``isolation_loaded``
+       against ``isolation_baseline``. Pass.
    * - DR-5
      - Sweep slots earned credit, so credits exceeded the live slots under a
        sweep at full load, and conforming queues grew until they dropped.
      - serious
-     - Refused commits above the share limit. R2-2 later showed that
-       earning only in live slots is not enough and replaced this fix.
-     - Replaced by R2-2, see there.
+     - The plan earned credit only in live slots and refused commits with
+       shares above 256. R2-2 showed that this is not enough, and its fix
+       replaced this one.
+     - As for R2-2: ``unit_sequencer`` case ``sweep_credit``; top-level
+       ``isolation_during_sweep`` (no conforming drop) and
+       ``refused_commit``. Pass.
    * - DR-6
      - A venue replaces its own bid while nothing else is in flight. The
        merge took every column from forwarding or the RAM, so the row kept
@@ -75,14 +86,16 @@ Findings
      - serious
      - After forwarding, the op's own column is replaced by its new value
        (empty for a clear, every column for an init).
-     - Table forwarding proof (own column included); table checker; top-level ``replace_own_quote``. Pass.
+     - Table forwarding proof (own column included); table checker;
+       top-level ``replace_own_quote``. Pass.
    * - DR-7
      - A dropped beat is followed by a gap-marked entry for a symbol where
        the venue is not at the top. The result equals the last published one
        and is suppressed, so the loss never shows on the egress port.
      - serious
      - A gap-marked op always publishes with the gap flag.
-     - Top-level ``drop_gap_marker`` and ``pool_fill_running`` (every missing beat is a counted drop, ended by a gap-flagged beat). Pass.
+     - Top-level ``drop_gap_marker`` and ``pool_fill_running`` (every
+       missing beat is a counted drop, ended by a gap-flagged beat). Pass.
    * - DR-8
      - A one-entry pool list is appended while it is refilled, or a spill
        meets an empty free list in the cycle a refill frees an entry.
@@ -90,7 +103,8 @@ Findings
      - minor
      - Both cases are bypassed, and a checker asserts that no pool array sees
        an unbypassed same-word read and write.
-     - Ingress checker (no unbypassed same-word pool access); ingress unit test ``one_entry_list``. Pass.
+     - Ingress checker (no unbypassed same-word pool access);
+       ``unit_ingress`` case ``one_entry_list``. Pass.
    * - DR-9
      - The nbbo change check compared the locked and crossed flags, which
        need a dependent compare in the same stage. The montage merge had no
@@ -98,15 +112,19 @@ Findings
      - minor
      - Flags take no part in the change check. The montage has one
        run-marking stage, for 33 cycles against 36.
-     - Top-level ``locked_crossed``; montage proof; montage latency 33 cycles in ``latency_isolated_montage``. Pass.
+     - Top-level ``locked_crossed``; montage proof; montage latency 33
+       cycles in ``latency_isolated_montage``. Pass.
    * - DR-10
      - The egress FIFO macro has a two-cycle read, so holding TDATA under
        backpressure at full rate needs an output register, which the issue
        credit did not count.
      - minor
-     - A beat written into an empty FIFO bypasses it into the output
-       register, and the issue credit counts the output register.
-     - Egress FIFO proof and checker; top-level ``flood_backpressure`` and ``throughput_random_20k``. Pass.
+     - A beat that finds the FIFO RAM empty, with no read in flight,
+       bypasses it into a four-beat head buffer that drives the port. The
+       issue credit is EGRESS_DEPTH + 1, which the RAM and the head buffer
+       always hold.
+     - Egress FIFO proof and checker; top-level ``flood_backpressure`` and
+       ``throughput_random_20k``. Pass.
    * - R2-1
      - A flooding venue's token keyed with the current time passes a node
        before an older conforming token gets there, waits at the root and is
@@ -116,7 +134,9 @@ Findings
      - Backlogged tokens are keyed with the time input delayed by the fixed
        ingress latency, which is the stamp of a beat releasable in that
        cycle.
-     - Sequencer unit test ``flood_key``; top-level ``pool_flood_pairs``; the order proof and its keying rule, which fail when the old keying is put back (planted faults P01 and P02). Pass.
+     - ``unit_sequencer`` case ``flood_key``; top-level
+       ``pool_flood_pairs``; the order proof and its keying rule, which fail
+       when the old keying is put back (planted faults P01 and P02). Pass.
    * - R2-2
      - Under the isolation load with shares adding up to 256, a sweep of
        65,536 cycles earns conforming venues too little credit, and they lose
@@ -124,7 +144,9 @@ Findings
      - serious
      - Credit is earned in sweep slots too, and commits with shares above 224
        are refused, so the shares fit seven slots in eight.
-     - Sequencer unit test ``sweep_credit``; top-level ``isolation_during_sweep`` (no conforming drop) and ``refused_commit``. Pass.
+     - ``unit_sequencer`` case ``sweep_credit``; top-level
+       ``isolation_during_sweep`` (no conforming drop) and
+       ``refused_commit``. Pass.
    * - R2-3
      - With a full pool, a refill reads an entry and frees it in the same
        cycle, and the free-list bypass hands it to a spill that writes the
@@ -134,7 +156,8 @@ Findings
      - A freed entry reaches the free list and its bypass only in the cycle
        after its data read. The RAM model corrupts a same-address read and
        write, so any dependence fails in simulation.
-     - Ingress unit test ``collision_full_pool`` and the RAM collision assertion; top-level ``pool_fill_running``. Pass.
+     - ``unit_ingress`` case ``collision_full_pool`` and the RAM collision
+       assertion; top-level ``pool_fill_running``. Pass.
    * - R2-4
      - A venue whose feed handler restarts its numbering is rejected for
        every record until reset, while staleness, driven by accepted beats,
@@ -142,7 +165,8 @@ Findings
      - serious
      - A per-venue RESYNC request lets the next record set the expected
        number, and only valid records refresh liveness.
-     - Ingress unit test ``resync``; top-level ``resync_restart`` and ``stale_lockout``. Pass.
+     - ``unit_ingress`` case ``resync``; top-level ``resync_restart`` and
+       ``stale_lockout``. Pass.
    * - R2-5
      - In the montage, an ineligible venue sorted next to an eligible one at
        the same price is merged into its level, because run marking looks
@@ -160,7 +184,8 @@ Findings
      - Lock entries live until every op whose read was issued up to the
        write cycle has passed the merge stage, and the same holds for the
        publisher's change check.
-     - Table forwarding proof; publisher proof and checker; top-level ``undo_within_pipeline`` and ``same_symbol_alignments``. Pass.
+     - Table forwarding proof; publisher proof and checker; top-level
+       ``undo_within_pipeline`` and ``same_symbol_alignments``. Pass.
    * - R3-1
      - The sequencer gained a second way for a lone head to pass a pending
        sibling: each subtree keeps the oldest key that can still enter it,
@@ -172,7 +197,15 @@ Findings
      - A refilled entry keeps its venue backlogged until it is released, so
        it is keyed late. The specification ties the order guarantee to
        entries accepted while the venue conforms.
-     - Ingress unit tests ``last_refilled_held`` and ``last_refilled_back_to_back``; ingress checker assertion that a refilled entry is always released backlogged; the keying rule of the order proof, which fails when the old keying is put back (planted fault P03); top-level ``refill_released_late`` and ``refill_released_late_montage``, in which a venue holding only credit tokens releases refilled entries after its overflow path has emptied while conforming venues offer younger entries, and the testbench fails unless such a release happens. Pass.
+     - ``unit_ingress`` cases ``last_refilled_held`` and
+       ``last_refilled_back_to_back``; ingress checker assertion that a
+       refilled entry is always released backlogged; the keying rule of the
+       order proof, which fails when the old keying is put back (planted
+       fault P03); top-level ``refill_released_late`` and
+       ``refill_released_late_montage``, in which a venue holding only credit
+       tokens releases refilled entries after its overflow path has emptied
+       while conforming venues offer younger entries, and the testbench fails
+       unless such a release happens. Pass.
    * - R4-1
      - Found by reading the RTL. With the egress port held, ten beats of
        epoch 0 wait in the block when COMMIT is written. The sweep that the
@@ -205,3 +238,41 @@ Findings
        of the earlier and the new node and tree on random traffic
        (4.1 million cycles, no mismatch); sequencer unit tests and the
        top-level ordering and isolation tests. Pass.
+   * - R6-1
+     - Venue 3 floods, spills into the pool and stops. While refilled
+       entries still wait in its reserved queue it sends one entry within its
+       share, and three other venues then send later-stamped entries. The
+       specification called venue 3 conforming, because nothing was on its
+       overflow path, so its entry had to leave first, but it waits behind
+       its own refilled entries, which are keyed at their release.
+     - minor
+     - Specification only. A venue with an entry from the pool still waiting
+       in its reserved queue is not conforming. No design can issue the fresh
+       entry first, because each venue's entries leave in arrival order.
+     - Top-level ``refill_fresh_order`` and ``refill_fresh_order_montage``.
+       See the known failures for their state.
+   * - R6-2
+     - Venue 3 sends entries within its share, and then more, which spill
+       before the earlier entries' tokens are released. Those tokens are keyed
+       as backlogged, so later-stamped entries of conforming venues pass them,
+       although the entries were accepted while the venue conformed.
+     - minor
+     - Specification only. The order promise covers entries whose venue
+       conforms from their acceptance until the release of their token. The
+       keying is left as it is, because keying such tokens by their stamp
+       would let a flooding venue use the age of its first burst.
+     - Top-level ``spill_after_accept_order`` and
+       ``spill_after_accept_order_montage``. See the known failures for
+       their state.
+   * - R6-3
+     - Four venues each send their full CREDIT_MAX of entries and then more.
+       A later token of a conforming venue waits behind their older credit
+       tokens, 53 other grants against a bound of 46, when those tokens are
+       counted as grants of non-conforming venues.
+     - minor
+     - Specification only. A token released while its venue conforms is a
+       conforming token, and N counts the venues that are not conforming at
+       some time between the release and the grant.
+     - Top-level ``credit_burst_isolation`` and
+       ``credit_burst_isolation_montage``. See the known failures for their
+       state.

@@ -107,10 +107,11 @@ Validation
 ~~~~~~~~~~
 
 Each venue keeps an expected sequence number. The first non-heartbeat record
-after reset, and the first non-heartbeat record validated after the write
-response of a RESYNC request for the venue, sets it, whether or not the record
-is then rejected by a later check. Sequence arithmetic wraps at 64 bits. The
-checks are applied in this order to every non-heartbeat record:
+after reset sets it. After a RESYNC request for the venue, the first
+non-heartbeat record accepted in or after the first cycle of the write
+response sets it again. Either record sets it whether or not it is then
+rejected by a later check. Sequence arithmetic wraps at 64 bits. The checks
+are applied in this order to every non-heartbeat record:
 
 1. The sequence number is behind the expected one (``sequence < expected``).
    The record is rejected and the expected number is unchanged.
@@ -124,18 +125,20 @@ checks are applied in this order to every non-heartbeat record:
 
 A heartbeat is always valid, is never stored and does not touch the expected
 number or a pending RESYNC. A valid record, heartbeat or not, refreshes the
-venue's liveness (see Staleness), also when it is then dropped. A rejected record does not, so a venue whose numbering has gone
-wrong turns stale instead of keeping its old quotes eligible.
+venue's liveness (see Staleness), also when it is then dropped. A rejected
+record does not, so a venue whose numbering has gone wrong turns stale instead
+of keeping its old quotes eligible.
 
 Gap marker
 ~~~~~~~~~~
 
 A venue's gap is noted when a sequence number is ahead and when one of its
 beats is dropped. The next entry stored for the venue carries the gap marker,
-and the note is cleared when that entry is stored. Each noted gap also sets the
-venue's sticky bit in GAP. A gap noted in the cycle a GAP write clears the same
-bit leaves the bit set. A gap-marked op always publishes a beat with the gap
-flag, even when its result equals the last published one.
+and the note is cleared when that entry is stored. A record that is ahead is
+itself that entry when it is stored. Each noted gap also sets the venue's
+sticky bit in GAP. A gap noted in the cycle a GAP write clears the same bit
+leaves the bit set. A gap-marked op always publishes a beat with the gap flag,
+even when its result equals the last published one.
 
 Overflow
 ~~~~~~~~
@@ -149,19 +152,17 @@ are always issued in the order they were accepted.
 
 A valid record is dropped when it cannot go to the reserved entries and either
 the spill register is occupied (and its entry is not written to the pool in
-that cycle) or the venue's entries on the overflow path
-(spill register, pool entries and a refill in flight) would exceed
+that cycle) or the venue's entries on the overflow path would exceed
 POOL_LIMIT[v]. A venue whose egress is held therefore stores at most
 RESERVED_DEPTH + POOL_LIMIT[v] entries while the pool has room. The spill
 register waits for a pool write slot, which is granted round-robin among
 venues, so it waits at most NUM_VENUES cycles while a pool entry is free. A
 POOL_LIMIT lowered below a venue's current use stops new spills only, and
 entries already in the pool stay. A pop frees its reserved entry from the next
-cycle.
-Dropping never changes another venue's storage or timing.
+cycle. Dropping never changes another venue's storage or timing.
 
 The venue's depth is the number of its stored entries that have not yet been
-issued (reserved entries, spill register, pool entries and a refill in flight). MAX_DEPTH records
+issued, in the reserved entries and on the overflow path. MAX_DEPTH records
 its largest value.
 
 Ordering and fairness
@@ -190,17 +191,18 @@ Tokens and keys
 
 A venue releases one token for each entry that has reached its reserved queue,
 in order, never for an entry still on the overflow path. An entry accepted in
-cycle t becomes releasable in cycle t + 3. A token released while the venue has
-at least 256 credit units pays 256 and is a credit token. Otherwise it is a
-spare token.
+cycle t that goes straight to its reserved queue becomes releasable in cycle
+t + 3. A token released while the venue has at least 256 credit units pays 256
+and is a credit token. Otherwise it is a spare token.
 
 A token's key is the stamp of its entry. A venue that has entries on its
 overflow path or holds spare tokens is backlogged, and its tokens are keyed by
 the later of the stamp and the value ``time_ns`` had three cycles before the
-release. An entry that reached its reserved queue through the pool is keyed the
-same way, even when the venue's overflow path has emptied by its release. That value is the stamp of a beat that becomes releasable in the same
-cycle, so a backlogged venue can neither use the age of its backlog to pass a
-fresh token nor carry a key older than a token released after it.
+release. An entry that reached its reserved queue through the pool is keyed
+the same way, even when the venue's overflow path has emptied by its release.
+That value is the stamp of a beat that becomes releasable in the same cycle,
+so a backlogged venue can neither use the age of its backlog to pass a fresh
+token nor carry a key older than a token released after it.
 
 Grant order
 ~~~~~~~~~~~
@@ -211,25 +213,31 @@ token granted. A grant issues the venue's oldest stored entry, whichever token
 was granted, so each venue's entries are always issued in arrival order.
 
 A venue is conforming over an interval when, throughout it, it has nothing on
-its overflow path, holds no spare token and every token it releases is a credit
-token. The guarantees below speak of entries accepted within such an interval. With egress never held, a venue that never has more than RESERVED_DEPTH
-entries waiting and whose arrivals in every window of n cycles number at most
-``CREDIT_MAX[v] + n * SHARE[v] / 256`` (counting, during a sweep, only slots)
-is conforming.
+its overflow path, no entry that came through the pool waits in its reserved
+queue, it holds no spare token and every token it releases is a credit token.
+A token released within such an interval is a conforming token. The Order
+guarantee speaks of entries whose venue is conforming from their acceptance
+until the release of their token. An entry accepted while its venue conforms
+but released after the venue has started to spill is keyed as backlogged and
+is not covered. With egress never held, every cycle after initialization is a
+slot, and a venue that never has more than RESERVED_DEPTH entries waiting and
+whose arrivals in every window of n cycles since initialization number at most
+``CREDIT_MAX[v] + n * SHARE[v] / 256`` is conforming throughout.
 
 The sequencer guarantees the following while the time input increases in every
 cycle:
 
 * Order. Among conforming venues, an entry with an earlier stamp is issued
   before one with a later stamp. Equal stamps go to the lower venue number.
-* Isolation. Between the release of a conforming venue's token and its grant,
-  the live slots granted to anything other than older conforming tokens number
-  at most ``(L + 2) + (2L + 2) * N``, where L = 4 is the number of tree levels
-  and N the number of venues that are not conforming. With one flooding venue
-  this is 16 slots. The bound allows for the tokens a non-conforming venue can
-  hold in its leaf and in the node FIFOs on its path. It is measured by the
-  testbenches and asserted in simulation, but the bounded proof is not deep
-  enough to reach it (see the known issues of the README).
+* Isolation. Between the release of a conforming token and its grant, the
+  live slots granted to anything other than older conforming tokens number at
+  most ``(L + 2) + (2L + 2) * N``, where L = 4 is the number of tree levels and
+  N the number of venues that are not conforming at some time between the
+  release and the grant. With one flooding venue this is 16 slots. The bound
+  allows for the tokens a non-conforming venue can hold in its leaf and in the
+  node FIFOs on its path. It is measured by the testbenches and asserted in
+  simulation, but the bounded proof is not deep enough to reach it (see the
+  known issues of the README).
 * Work conservation. No live slot is left idle while a venue holds a
   releasable entry whose token has reached the grant stage.
 
@@ -279,9 +287,11 @@ Effective mask
 ~~~~~~~~~~~~~~
 
 The effective mask is the active VENUE_MASK with the venues set in HALT and in
-the stale set removed. A HALT write applies to every op issued from the fourth
-cycle after its write response. Every op carries the effective mask, tie rule, rank
-table and epoch that were current when it was issued.
+the stale set removed. Every op carries the effective mask, tie rule, rank
+table and epoch as they stand in the cycle after its issue. A HALT write or a
+commit therefore applies to every op issued from the cycle in which the write
+takes effect (see Control port), and a change of the stale set that shows in
+STALE in cycle T applies to every op issued from cycle T - 1.
 
 Egress
 ------
@@ -297,10 +307,14 @@ and crossed flags, the cause and the stamp take no part. A published beat gets
 the next output sequence number, starting from zero after reset and
 incrementing by one for every beat. Init ops never publish.
 
-The egress port holds TDATA and TVALID stable while TREADY is low. When the
-egress port is held, the issue stage stops, the queues fill and then each
-venue drops its own overflow, so every venue sees the same stall. No beat is
-ever dropped inside the block.
+The egress port holds TDATA and TVALID stable while TREADY is low. The issue
+stage holds EGRESS_DEPTH + 1 credits for the egress path. Every live and sweep
+op takes one when it is issued and returns it when its result is suppressed or
+its beat is accepted on the egress port. A credit returned by a beat can be
+used again from the second cycle after the beat is accepted. Init ops take no
+credit. When the egress port is held, the issue stage stops, the queues fill
+and then each venue drops its own overflow, so every venue sees the same
+stall. No beat is ever dropped inside the block.
 
 nbbo beat (256 bits)
 ~~~~~~~~~~~~~~~~~~~~
@@ -388,9 +402,10 @@ After reset the block issues one init op per symbol, in symbol order, which
 empties every venue's quote and the last published result of the symbol. This
 takes NUM_SYMBOLS cycles plus the pipeline. The control port works from the
 first cycle after reset. The venue ports open (``venue_tready`` high) and
-STATUS.INIT_DONE is set once the last init op has been issued. Every venue is
-fresh when initialization finishes. The block has one clock domain, so there
-is no partial reset.
+STATUS.INIT_DONE is set once the last init op has been issued, from cycle
+NUM_SYMBOLS when the first cycle after reset is cycle 0. Every venue is fresh
+when initialization finishes. The block has one clock domain, so there is no
+partial reset.
 
 Sweep
 ~~~~~
@@ -398,51 +413,54 @@ Sweep
 A sweep recomputes every symbol under the current effective mask. It starts
 after every accepted commit and every change of the effective mask. A start
 while a sweep runs restarts it from its current symbol, and the sweep ends
-once NUM_SYMBOLS sweep ops have been issued after the latest start, so a
-sweep that starts at symbol p ends after symbol p - 1 and the next one begins
-at p again. The first sweep begins at symbol 0. A sweep op issued in the cycle of a start
-counts toward the earlier sweep. A sweep op takes every eighth slot, writes nothing to the table and
-publishes like any other op. A commit or mask change during initialization
-starts no sweep, because the init ops cover every symbol. A mask change reaches
-all 8,192 symbols within 66,000 cycles.
+once NUM_SYMBOLS sweep ops have been issued after the latest start, so a sweep
+that starts at symbol p ends after symbol p - 1 and the next one begins at p
+again. The first sweep begins at symbol 0. A sweep op issued in the cycle of a
+start counts toward the earlier sweep. A sweep op takes every eighth slot,
+writes nothing to the table and publishes like any other op. A commit or mask
+change during initialization starts no sweep, because the init ops cover every
+symbol. A mask change reaches all 8,192 symbols within 66,000 cycles.
 
 COMMIT
 ~~~~~~
 
 A write of 1 to COMMIT checks the shadow set. When the shadow SHARE values add
-up to more than 224, or a shadow CREDIT_MAX is above RESERVED_DEPTH, the commit
-is refused: COMMIT_ERROR is set and nothing else changes. Otherwise the whole
-shadow set is copied to the active set in one cycle, the epoch is incremented
-(wrapping at 16 bits), COMMIT_PENDING is set and a sweep starts. Ops issued
-after the copy carry the new epoch and the new set. COMMIT_PENDING clears when
-every op issued before the copy, or in the cycle of the copy, has left the block, as a beat accepted on the
-egress port or as a suppressed result. Once it is clear, no beat of an older
-epoch can appear. A commit while COMMIT_PENDING is set extends it to the ops
-issued before the newer commit.
+up to more than 224, or a shadow CREDIT_MAX is above RESERVED_DEPTH, the
+commit is refused: COMMIT_ERROR is set and nothing else changes. Otherwise the
+whole shadow set is copied to the active set in the cycle in which the write
+takes effect, the epoch is incremented (wrapping at 16 bits), COMMIT_PENDING
+is set and a sweep starts. Ops issued in the cycle of the copy and later carry
+the new epoch and the new set. COMMIT_PENDING clears when every op issued
+before the copy, or in the cycle of the copy, has left the block, as a beat
+accepted on the egress port or as a suppressed result. Once it is clear, no
+beat of an older epoch can appear. A commit while COMMIT_PENDING is set
+extends it to the ops issued before the newer commit.
 
 Staleness
 ~~~~~~~~~
 
 Each venue's liveness time is set to the value of ``time_ns`` in the cycle the
-last init op is issued,
-and to the stamp of every valid record of the venue (heartbeats included). A
-venue is stale when the active STALE_TIMEOUT is nonzero and ``time_ns`` minus
-its liveness time is above STALE_TIMEOUT. The stale set follows that condition
-within four cycles, in both directions. A stale venue is removed from the effective mask, which
-starts a sweep, and becomes fresh again with its next valid record.
+last init op is issued, and to the stamp of every valid record of the venue
+(heartbeats included). A venue is stale when the active STALE_TIMEOUT is
+nonzero and ``time_ns`` minus its liveness time is above STALE_TIMEOUT. The
+stale set follows that condition with a lag. In cycle T it compares
+``time_ns`` of cycle T - 3 with the liveness time set by the valid records
+accepted up to cycle T - 6, against the STALE_TIMEOUT active in cycle T - 2. A
+stale venue is removed from the effective mask, which starts a sweep, and
+becomes fresh again through its next valid record.
 
 Control port
 ------------
 
 The control port is an AXI4-Lite slave with 32-bit data and a 4 KiB address
 space. A write is accepted when its address and data are both valid, and the
-slave keeps at most one write and one read in progress. When a read and a write
-are offered in the same cycle the write is accepted first, and the read in a
-later cycle. A write takes effect at the end of the cycle after it is accepted, one cycle
-before its response is valid. Address bits [1:0] are ignored. Writes to read-write registers
-honour WSTRB byte by byte. For action registers (COMMIT, RESYNC,
-COUNTER_CLEAR and the write-one-to-clear registers) a byte with its strobe low
-is taken as zero.
+slave keeps at most one write and one read in progress. When a read and a
+write are offered in the same cycle the write is accepted first, and the read
+in a later cycle. A write takes effect at the end of the cycle after it is
+accepted, and its response is valid from the next cycle. Address bits [1:0]
+are ignored. Writes to read-write registers honour WSTRB byte by byte. For
+action registers (COMMIT, RESYNC, COUNTER_CLEAR and the write-one-to-clear
+registers) a byte with its strobe low is taken as zero.
 
 An address that is not in the tables below returns SLVERR. A read then returns
 zero and a write has no effect. A write to a read-only register also returns
@@ -480,7 +498,8 @@ Address  Name           Access Reset        Description
 ======== ============== ====== ============ ==============================================
 
 COMMIT, RESYNC and COUNTER_CLEAR read as zero, apart from the pending RESYNC
-requests.
+requests. At 8,192 symbols BUILD reads 0x20001000 in the nbbo build and
+0x20001001 in the montage build.
 
 Configuration sets
 ~~~~~~~~~~~~~~~~~~
@@ -541,8 +560,9 @@ HALT change during a sweep                      the effective mask changes, so t
 Commit during a sweep                           the sweep restarts from its current symbol
 Stale set and HALT change in one cycle          one restart
 Second commit while COMMIT_PENDING is set       COMMIT_PENDING covers every op before the newer commit
-RESYNC and a record of that venue               the request applies to the first record whose
-                                                validation follows the write response
+RESYNC and a record of that venue               the request applies to the first non-heartbeat record
+                                                of the venue accepted in or after the first cycle of
+                                                the write response
 Several venues accepted in the same cycle       equal stamps; conforming ones are issued lower venue first
 Sweep op and live op on one symbol              applied in issue order; the order between them is free
 Ops on one symbol in any cycles                 applied in issue order; each op's result includes every

@@ -1,7 +1,8 @@
 RAM mapping
 ===========
 
-Every RAM of the block is an instance of the wrapper ``gz_ram_1r1w``, with one
+Every RAM of the block, apart from the pool's link array and free list (see
+RAMs of the block), is an instance of the wrapper ``gz_ram_1r1w``, with one
 read port and one write port on the block clock. The wrapper keeps an array of
 up to 4,096 bits in flops. A larger array is built from the ASAP7 register-file
 macros, which have a read port and a write port of their own, so one read and
@@ -86,28 +87,34 @@ The montage build never reads the quote time, so synthesis removes the third
 column of every quote table slice (1,024 macros), which holds only quote-time
 bits.
 
-The pool link array and free list (512 words of 9 bits) are kept in flops,
-outside the wrapper, because every free-list entry is set at reset. Synthesis
-accepts flop arrays up to 4,608 bits for them.
+The pool link array and free list (512 words of 9 bits each) are kept in
+flops outside the wrapper. A refill follows the link word of the entry it
+reads in the same cycle, which no wrapper read latency allows, and every
+free-list entry is set at reset. Synthesis accepts flop arrays up to 4,608
+bits for them.
 
 Simulation models
 -----------------
 
 ``rtl/macros`` contains a simulation model of each macro that the wrapper uses,
-named as the macro and with its pins. Simulation and synthesis read the same
-wrapper. In synthesis the macro's Liberty cell takes the place of the model.
+named as the macro and with its pins, and the two models share one body.
+Simulation and synthesis read the same wrapper. In synthesis the macro's
+Liberty cell takes the place of the model.
 
 The models and the flop branch of the wrapper corrupt the two undefined cases.
 A same-address read and write returns the inverted old word. In a cycle without
 a read, the read output is shifted left by one bit and its inverted top bit is
-fed back into bit 0. The flop branch does this in simulation only, and
-synthesis (which defines ``SYNTHESIS``) builds a plain read enable there. A 64-bit word then takes 128 idle cycles to come back, and
+fed back into bit 0. A 64-bit word then takes 128 idle cycles to come back, and
 a word of zeros changes too, so a caller that keeps using a word after its read
 returned sees a different one. The values stay 0 or 1, which keeps the random
-two-state start of the tests intact.
+two-state start of the tests intact. The flop branch shifts in simulation
+only, and synthesis (which defines ``SYNTHESIS``) builds a plain read enable
+there.
 
-The unit testbench in ``dv/unit/ram`` runs the shapes above, and a 1,024-word
-array with four write copies, with random reads,
-writes, collisions and idle cycles. It compares every read in the cycle it
-returns, and checks that a cycle without a returning read never repeats the
-last word returned.
+The unit test ``unit_ram`` runs the quote table slice, the pool data and the
+montage egress FIFO shapes above, a 200-word array of 70 bits at three-cycle
+latency, three arrays that stay in flops (16 and 64 words of 64 bits, 8 words
+of 1,024 bits) and a 1,024-word array of 130 bits with four write copies. It
+drives random reads, writes, collisions and idle cycles, compares every read
+in the cycle it returns, and checks that a cycle without a returning read
+never repeats the last word returned.

@@ -18,9 +18,10 @@ Running the tests
 Every test is a line of ``dv/tests.txt`` with its name, its build and its
 case. ``make test`` runs all of them, and ``make test TESTS=name`` runs one. A
 case name refers to the case generator of the reference model, ``-`` refers to
-a directed test of the testbench, and ``unit:`` to a unit testbench. A test
-that fails and stays in the suite is listed in ``dv/known_failures.txt`` with
-its reason.
+a directed test of the testbench, and ``unit:`` to a unit testbench. A case
+marked unit in the tables below runs inside its unit test (``unit_ingress``,
+``unit_sequencer`` or ``unit_ram``). A test that fails and stays in the suite
+is listed in ``dv/known_failures.txt`` with its reason.
 
 Every run starts from a random initial state and waits for initialization
 before the first stimulus event, so cycle 0 of a stimulus is the first cycle
@@ -347,8 +348,8 @@ Egress
      - ``single_update``, ``latency_isolated``, each on both builds
      - ``cp_fifo_bypass``
    * - Held egress, the egress credit and a flood (Publishing)
-     - ``egress_credit_stop``, ``egress_patterns``, ``flood_backpressure``,
-       ``first_cycle_egress``, each on both builds
+     - ``egress_credit_stop``, ``egress_patterns``, ``egress_drain_phases``,
+       ``flood_backpressure``, ``first_cycle_egress``, each on both builds
      - ``cp_egress_credit_stop``, ``cp_egress_full_flood``
    * - OUT_SEQ read while beats wait (Requests that meet)
      - ``out_seq_held``, ``out_seq_held_montage``
@@ -470,7 +471,8 @@ Corner cases of the requirements
    * - All 16 venues updating one symbol on consecutive cycles
      - ``all_venues_one_symbol`` sends the 16 venues on 16 consecutive
        cycles, then in the reverse order, then clears them.
-       ``equal_stamps`` sends 16 venues in one cycle.
+       ``equal_stamps`` sends three venues to one symbol in one cycle, and
+       all 16 venues in one cycle, each to its own symbol.
    * - A mask commit while the sweep and live updates touch one symbol
      - ``commit_sweep_same_symbol`` runs live updates on the 64 symbols that
        the sweep reaches first, at one per cycle, from 300 cycles before the
@@ -478,19 +480,21 @@ Corner cases of the requirements
        cycles into a running sweep, and sends a live update every other cycle
        to the symbol that the sweep op reaches next.
    * - The winning venue clearing its quote
-     - ``winner_clears`` clears the best bid and ask in turn, the tie tests
-       clear each tie winner, and ``winner_zero_sizes`` zeroes the winner's
-       sizes instead.
+     - ``winner_clears`` clears the best bid and ask in turn, and
+       ``winner_zero_sizes`` zeroes the winner's sizes instead.
+       ``tie_at_root_size_time`` clears the winners of its size, time and
+       rank ties, and ``tie_at_root_time`` those of its time and rank ties.
    * - Full ties resolved by rank
      - ``tie_at_root_size_time`` puts venues 0 and 15 in one cycle with equal
        prices and sizes, and ranks 15 first, so the rank and not the venue
        number decides at the root. Venues 7 and 8 with equal ranks fall back
        to venue 7.
    * - Egress backpressure during a flood
-     - ``flood_backpressure`` offers a record on about half of the venue ports in
-       every cycle with TREADY high 30% of the time. ``egress_credit_stop``
-       holds TREADY low until issue stops, then frees one beat at a time, and
-       ``egress_patterns`` toggles TREADY in fixed patterns under full load.
+     - ``flood_backpressure`` offers a record on about half of the venue
+       ports in every cycle with TREADY high 30% of the time.
+       ``egress_credit_stop`` holds TREADY low until issue stops, then frees
+       one beat at a time, and ``egress_patterns`` toggles TREADY in fixed
+       patterns under full load.
 
 Points not reached
 ------------------

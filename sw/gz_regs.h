@@ -21,6 +21,9 @@
 #define GZ_COUNTER_CLEAR        0x030u
 
 #define GZ_ID_VALUE             0x475A0100u
+#define GZ_ID_BLOCK_CODE        0x475Au
+#define GZ_ID_VERSION_MAJOR     1u
+#define GZ_ID_VERSION_MINOR     0u
 
 /* ID fields */
 #define GZ_ID_CODE(r)           (((r) >> 16) & 0xFFFFu)
