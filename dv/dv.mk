@@ -5,10 +5,14 @@ TESTS ?=
 COVERAGE_RUNS ?= passed
 test_selection = $(if $(TESTS),--tests "$(TESTS)")
 
-.PHONY: test test-verilator coverage
+.PHONY: test test-model test-verilator coverage
 
-test:
+# Check the reference model against its own cases first
+test: test-model
 	python3 dv/run_tests.py --simulator sim --jobs $(TEST_JOBS) $(test_selection)
+
+test-model:
+	python3 dv/model/test_model.py
 
 test-verilator:
 	python3 dv/run_tests.py --simulator verilator --jobs $(TEST_JOBS) $(test_selection)
