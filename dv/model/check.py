@@ -386,6 +386,303 @@ def feasible(build, result, candidates, mask, config):
     return montage_feasible(result, candidates, mask)
 
 
+# Storage and credit seen from the ports
+
+RELEASE_DELAY = 3
+
+
+class VenueBounds:
+    """Bounds on one venue's storage and tokens, one item per stored entry."""
+
+    def __init__(self, claimed, known):
+        self.claimed = claimed
+        self.known = known
+        self.position = {}
+        self.accept = []
+        self.beat = []
+        self.grant_low = []
+        self.earliest = []
+        self.sure = []
+        self.spilled = []
+        self.credit = []
+        self.next_spill = []
+        self.pool_start = []
+        self.pool_end = []
+        self.spare_count = [0]
+
+
+class Shadow:
+    """Decide from the ports when a venue was certainly conforming, or certainly not.
+
+    A venue conforms while nothing is on its overflow path, no entry from the
+    pool waits in its reserved queue, it holds no spare token and it releases
+    only credit tokens. None of this shows at the ports, so each part is
+    bounded, always towards the answer that cannot fail a correct design:
+
+    * A grant comes before its beat. While egress is steady (TREADY high
+      since a cycle in which no beat left, so the egress FIFO was empty) every
+      cycle is a slot and an op reaches egress a fixed number of cycles after
+      its grant, at most the run's shortest accept-to-beat latency less
+      RELEASE_DELAY. A grant is no earlier than RELEASE_DELAY after accept,
+      than the grant before it, or, at a steady beat, than the beat less that
+      bound.
+    * An entry went straight to its reserved queue for sure when fewer than
+      RESERVED_DEPTH older stored entries are without a beat at its accept
+      cycle and every older entry that may have spilled has its beat by then.
+      Any other entry may have gone through the pool and may sit on the
+      overflow path or wait in the reserved queue until its beat. A dropped
+      entry counts the same for RELEASE_DELAY cycles after its accept.
+    * An entry certainly spilled when RESERVED_DEPTH older stored entries are
+      certainly not granted by RELEASE_DELAY cycles after its accept, or when
+      the next entry of its venue is dropped while every POOL_LIMIT that can
+      be active is above zero, because a drop then finds the overflow path in
+      use and its newest entry there. From RELEASE_DELAY cycles after its
+      accept until its grant the venue is certainly not conforming.
+    * A token is released no earlier than RELEASE_DELAY after accept, nor
+      before the grant of the entry RESERVED_DEPTH places ahead, and no later
+      than the cycle before its beat.
+    * A token is certainly a credit token when the balance is at least 256 at
+      its earliest release with every earlier token paid as late as it can
+      be, because a later payment always leaves a lower balance. Credit is
+      earned only in steady cycles, at the lowest share that can be active.
+    * Nothing is certain for a venue whose drops are unknown or which has a
+      stored entry without a beat, unless the case claims it conforming.
+    """
+
+    def __init__(self, checker):
+        self.checker = checker
+        run = checker.run
+        last = max([c for c, _, _ in run.egress] + [c for c, _, _, _ in run.accepts]
+                   + [e.cycle for e in run.events] + [0]) + 2
+        self.last = last
+
+        # Mark cycles with TREADY certainly high, two cycles clear of any change
+        changes = sorted((e.cycle, e.kind, e.args[0]) for e in run.events if e.kind in ("READY", "READYRAND"))
+        level = []
+        current = 1
+        k = 0
+        for cycle in range(last + 1):
+            while k < len(changes) and changes[k][0] <= cycle:
+                current = None if changes[k][1] == "READYRAND" else changes[k][2]
+                k += 1
+            level.append(current)
+        near_change = set()
+        for cycle, _, _ in changes:
+            near_change.update(range(cycle - 2, cycle + 3))
+        handshakes = set(c for c, _, _ in run.egress)
+        self.steady = []
+        settled = False
+        for cycle in range(last + 1):
+            high = level[cycle] == 1 and cycle not in near_change
+            if not high:
+                settled = False
+            elif cycle not in handshakes:
+                settled = True
+            self.steady.append(high and settled)
+        self.steady_count = [0]
+        for flag in self.steady:
+            self.steady_count.append(self.steady_count[-1] + flag)
+
+        # Take the issue-to-egress delay bound from the fastest steady beat
+        floor = None
+        for position, (cycle, _) in enumerate(checker.beats):
+            entry = checker.beat_entry[position]
+            if entry is not None and self.steady[cycle] and self.steady_between(entry.cycle, cycle):
+                latency = cycle - entry.cycle
+                floor = latency if floor is None else min(floor, latency)
+        self.latency_floor = floor
+        self.delay_bound = None if floor is None else floor - RELEASE_DELAY
+
+        self.beat_cycle = []
+        for venue in range(gz.NUM_VENUES):
+            cycles = [None] * len(checker.entries[venue])
+            for position, k in checker.published[venue]:
+                cycles[k] = checker.beats[position][0]
+            self.beat_cycle.append(cycles)
+        self.bounds = {}
+
+    def steady_between(self, first, last):
+        first = max(first, 0)
+        if last > self.last or last < first:
+            return False
+        return self.steady_count[last + 1] - self.steady_count[first] == last - first + 1
+
+    # Configuration bounds
+
+    def config_bounds(self, venue):
+        """Lowest share and credit cap that can be active in each cycle."""
+        control = self.checker.control
+        share = [control.configs[0].share[venue]] * (self.last + 1)
+        cap = [control.configs[0].credit_max[venue]] * (self.last + 1)
+        for k, (start, done) in enumerate(control.commits):
+            new = control.configs[k + 1]
+            for cycle in range(max(start, 0), self.last + 1):
+                if cycle <= done + 2:
+                    share[cycle] = min(share[cycle], new.share[venue])
+                    cap[cycle] = min(cap[cycle], new.credit_max[venue])
+                else:
+                    share[cycle] = new.share[venue]
+                    cap[cycle] = new.credit_max[venue]
+        return share, cap
+
+    # Venue bounds
+
+    def venue(self, venue):
+        if venue in self.bounds:
+            return self.bounds[venue]
+        checker = self.checker
+        entries = checker.entries[venue]
+        status = checker.status[venue]
+        beats = self.beat_cycle[venue]
+        known = all(state == "dropped" or (state == "stored" and beat is not None)
+                    for state, beat in zip(status, beats))
+        bounds = VenueBounds(bool(checker.conforming >> venue & 1), known)
+        self.bounds[venue] = bounds
+        if not known:
+            return bounds
+        stored = [entry for entry, state in zip(entries, status) if state == "stored"]
+        bounds.position = {entry.index: k for k, entry in enumerate(stored)}
+        accept = bounds.accept = [entry.cycle for entry in stored]
+        beat = bounds.beat = [beats[entry.index] for entry in stored]
+        depth = gz.RESERVED_DEPTH
+
+        # Bound each grant and release from below
+        grant_low = bounds.grant_low
+        earliest = bounds.earliest
+        for k in range(len(stored)):
+            low = accept[k] + RELEASE_DELAY
+            if self.delay_bound is not None and self.steady[beat[k]]:
+                low = max(low, beat[k] - self.delay_bound)
+            grant_low.append(max(low, grant_low[-1] + 1) if k else low)
+            release = accept[k] + RELEASE_DELAY
+            if k >= depth:
+                release = max(release, grant_low[k - depth] + 1)
+            earliest.append(max(release, earliest[-1]) if k else release)
+
+        # Sort entries into straight to the reserved queue, maybe spilled and certainly spilled
+        open_until = -1
+        for k in range(len(stored)):
+            waiting = k - bisect.bisect_right(beat, accept[k], 0, k)
+            bounds.sure.append(waiting < depth and open_until <= accept[k])
+            if not bounds.sure[-1]:
+                open_until = max(open_until, beat[k])
+            held = k - bisect.bisect_right(grant_low, accept[k] + RELEASE_DELAY, 0, k)
+            bounds.spilled.append(held >= depth)
+
+        # Mark the newest stored entry before a drop as spilled
+        control = self.checker.control
+        if min(config.pool_limit[venue] for config in control.configs) > 0:
+            newest = None
+            for entry, state in zip(entries, status):
+                if state == "stored":
+                    newest = bounds.position[entry.index]
+                elif newest is not None:
+                    bounds.spilled[newest] = True
+        following = self.last + 1
+        bounds.next_spill = [following] * len(stored)
+        for k in range(len(stored) - 1, -1, -1):
+            bounds.next_spill[k] = following
+            if bounds.spilled[k]:
+                following = accept[k]
+
+        # List the stretches in which an entry may be on the overflow path or wait as a pool entry
+        stretches = [(accept[k], beat[k]) for k in range(len(stored)) if not bounds.sure[k]]
+        stretches += [(entry.cycle, entry.cycle + RELEASE_DELAY)
+                      for entry, state in zip(entries, status) if state == "dropped"]
+        stretches.sort()
+        reach = -1
+        for start, end in stretches:
+            reach = max(reach, end)
+            bounds.pool_start.append(start)
+            bounds.pool_end.append(reach)
+
+        # Bound each token's balance from below at its earliest release
+        share, cap = self.config_bounds(venue)
+        gain = [share[c] if self.steady[c] else 0 for c in range(self.last + 1)]
+        gained = [0]
+        for value in gain:
+            gained.append(gained[-1] + value)
+        cap_changes = [c for c in range(1, self.last + 1) if cap[c] != cap[c - 1]]
+        reset_balance = 256 * gz.Config().credit_max[venue]
+        latest = [b - 1 for b in beat]
+        for k in range(len(stored)):
+            x = min(earliest[k] - 1, self.last)
+
+            # Release every earlier token as late as it can go, in order
+            paid = defaultdict(int)
+            limit = x
+            for j in range(k - 1, -1, -1):
+                release = max(min(latest[j], limit), earliest[j], 0)
+                paid[release] += 1
+                limit = release - 1
+
+            # Step the balance from mark to mark, since it only saturates in between
+            balance, cycle = reset_balance, 0
+            marks = sorted(set(c for c in paid if c <= x) | set(c for c in cap_changes if c <= x))
+            for mark in marks + [x + 1]:
+                if mark > cycle:
+                    balance = min(256 * cap[cycle], balance + gained[mark] - gained[cycle])
+                    cycle = mark
+                if mark <= x and mark in paid:
+                    balance = min(256 * cap[mark], balance + gain[mark] - 256 * paid[mark])
+                    cycle = mark + 1
+            bounds.credit.append(balance >= 256)
+            bounds.spare_count.append(bounds.spare_count[-1] + (balance < 256))
+        return bounds
+
+    def doubt(self, venue, first, last, through=None):
+        """Return why the venue may not conform in some cycle of [first, last], or None.
+
+        through limits the tokens looked at to stored entries up to that position.
+        """
+        bounds = self.venue(venue)
+        entries = self.checker.entries[venue]
+        if bounds.claimed or not entries or entries[0].cycle > last:
+            return None
+        if not bounds.known:
+            return "its drops are unknown or a stored entry has no beat"
+        k = bisect.bisect_right(bounds.pool_start, last)
+        if k and bounds.pool_end[k - 1] >= first:
+            return "an entry may be on the overflow path or wait from the pool"
+        high = bisect.bisect_right(bounds.earliest, last)
+        if through is not None:
+            high = min(high, through + 1)
+        low = bisect.bisect_right(bounds.beat, first)
+        if low < high and bounds.spare_count[high] > bounds.spare_count[low]:
+            return "a token held or released may be a spare token"
+        return None
+
+    def covered(self, venue, index):
+        """Return None when the entry's venue certainly conforms from its accept to its release, else why not."""
+        bounds = self.venue(venue)
+        if bounds.claimed:
+            return None
+        if not bounds.known:
+            return "its drops are unknown or a stored entry has no beat"
+        k = bounds.position.get(index)
+        if k is None:
+            return "the entry was dropped"
+        return self.doubt(venue, bounds.accept[k], bounds.beat[k] - 1, k)
+
+    def conforming_token(self, venue, index):
+        """True when the entry's token is certainly released while its venue conforms."""
+        bounds = self.venue(venue)
+        if bounds.claimed:
+            return True
+        k = bounds.position.get(index)
+        return k is not None and self.doubt(venue, bounds.earliest[k], bounds.beat[k] - 1, k) is None
+
+    def never_conforming(self, venue, index):
+        """True when the venue certainly does not conform anywhere in the token's release window."""
+        bounds = self.venue(venue)
+        if bounds.claimed or not bounds.known:
+            return False
+        k = bounds.position.get(index)
+        if k is None:
+            return False
+        return bounds.spilled[k] or bounds.next_spill[k] + RELEASE_DELAY <= bounds.earliest[k]
+
+
 # Checker
 
 class Checker:
@@ -396,6 +693,7 @@ class Checker:
         self.conforming = 0
         self.every = 0
         self.exact_drops = {}
+        self.spans = []
         for check in run.checks:
             if check[0] == "CONFORMING":
                 self.conforming = int(check[1], 16)
@@ -403,6 +701,12 @@ class Checker:
                 self.every = int(check[1], 16)
             if check[0] == "DROPS":
                 self.exact_drops[int(check[1])] = int(check[2])
+            if check[0] == "SPAN":
+                try:
+                    least = int(check[4]) if len(check) > 4 else None
+                    self.spans.append((int(check[1]), int(check[2]), int(check[3]), least))
+                except (ValueError, IndexError):
+                    raise CheckError("cannot read CHECK %s" % " ".join(check))
 
     def check(self):
         run, report = self.run, self.report
@@ -416,6 +720,7 @@ class Checker:
         self.match_entries()
         self.read_counters()
         self.check_drops()
+        self.check_order()
         self.index_entries()
         last_cycle = max([c for c, _, _ in run.egress] + [c for c, _, _, _ in run.accepts] + [0])
         self.phases = mask_phases(run, self.control, self.ingress, last_cycle)
@@ -482,7 +787,6 @@ class Checker:
         self.beat_entry = [None] * len(self.beats)
         self.published = [[] for _ in range(gz.NUM_VENUES)]
         stamp_bits = 16 if self.build == "nbbo" else 64
-        last_conforming = None
         for position, (cycle, beat) in enumerate(self.beats):
             if not beat.flags & gz.FLAG_LIVE:
                 continue
@@ -501,12 +805,6 @@ class Checker:
             pointer[venue] = k + 1
             self.beat_entry[position] = entries[k]
             self.published[venue].append((position, k))
-            if self.conforming >> venue & 1:
-                key = (entries[k].stamp, venue)
-                if last_conforming and key < last_conforming[0]:
-                    self.report.fail("beat %d of conforming venue %d (stamp %d) follows beat %d with stamp %d"
-                                     % (position, venue, key[0], last_conforming[1], last_conforming[0][0]))
-                last_conforming = (key, position)
 
     # Counters and drops
 
@@ -625,6 +923,185 @@ class Checker:
         self.report.note("venue %d: %d entries, %d published, %d without a beat, DROPPED %s"
                          % (venue, len(entries), len(published), missing, dropped))
         return status
+
+    # Order among conforming entries
+
+    def check_order(self):
+        """Hold covered entries to stamp order, ties to the lower venue.
+
+        An entry is covered when the case claims its venue conforming, or when
+        a SPAN v first last [least] line names it and its venue certainly
+        conforms from its accept cycle to the cycle before its beat, the
+        latest its token can be released. A span fails when fewer than least
+        of its entries are covered, or all of them without least.
+        """
+        self.conforming_entries = [set() for _ in range(gz.NUM_VENUES)]
+        for venue in range(gz.NUM_VENUES):
+            if self.conforming >> venue & 1:
+                self.conforming_entries[venue] = set(range(len(self.entries[venue])))
+        self.shadow = None
+        if self.spans:
+            self.shadow = Shadow(self)
+            for venue, first, last, least in self.spans:
+                chosen = [entry for entry in self.entries[venue] if first <= entry.cycle <= last]
+                refused = []
+                for entry in chosen:
+                    reason = self.shadow.covered(venue, entry.index)
+                    if reason is None:
+                        self.conforming_entries[venue].add(entry.index)
+                    else:
+                        refused.append((entry, reason))
+                covered = len(chosen) - len(refused)
+                self.report.note("span of venue %d, cycles %d to %d: %d of %d entries covered"
+                                 % (venue, first, last, covered, len(chosen)))
+                for entry, reason in refused[:3]:
+                    self.report.note("  entry %d (cycle %d) not covered: %s" % (entry.index, entry.cycle, reason))
+                needed = len(chosen) if least is None else least
+                if covered < needed or not chosen:
+                    self.report.fail("span of venue %d, cycles %d to %d: %d entries covered, %d needed"
+                                     % (venue, first, last, covered, max(needed, 1)))
+        last = None
+        inversions = 0
+        for position, (cycle, beat) in enumerate(self.beats):
+            entry = self.beat_entry[position]
+            if entry is None or entry.index not in self.conforming_entries[entry.venue]:
+                continue
+            key = (entry.stamp, entry.venue)
+            if last and key < last[0]:
+                inversions += 1
+                if inversions <= 10:
+                    before = last[2]
+                    self.report.fail("beat %d of conforming venue %d (stamp %d, accepted at cycle %d) follows "
+                                     "beat %d of venue %d with stamp %d (accepted at cycle %d)"
+                                     % (position, entry.venue, entry.stamp, entry.cycle, last[1], before.venue,
+                                        before.stamp, before.cycle))
+            last = (key, position, entry)
+        if self.spans:
+            venues = sum(1 for entries in self.conforming_entries if entries)
+            self.report.note("order: %d covered entries of %d venues checked, %d inversions"
+                             % (sum(len(s) for s in self.conforming_entries), venues, inversions))
+
+    # Isolation of each conforming token
+
+    def token_wait(self):
+        """Count the live grants that pass each conforming token while it waits.
+
+        A token is measured when the case claims its venue conforming, or when
+        its venue certainly conforms from the token's earliest release to the
+        cycle before its beat. Grants are read from the egress order, which is
+        the grant order because every op publishes. A grant counts against
+        the token only when it is certainly not an older conforming token: its
+        stamp is later (equal stamps going to the lower venue), or its venue
+        certainly does not conform anywhere in that grant's own release
+        window. A grant that may be an older conforming token is left out. N
+        counts every venue, the token's own included, that is not certainly
+        conforming from the token's earliest release to the cycle before its
+        beat. The limit is (L + 2) + (2L + 2) * N with L = 4.
+
+        The specification gives no latest release time, so the count starts at
+        the later of the token's earliest release and the grant of its venue's
+        previous entry, and only grants whose steady beat puts them there or
+        later are counted. A second count from RELEASE_DELAY + 1 cycles after
+        accept can hold grants made before the release, and it is reported but
+        not failed.
+        """
+        shadow = self.shadow or Shadow(self)
+        if shadow.latency_floor is None:
+            self.report.fail("token wait: no live beat while egress was steady")
+            return
+        for venue in range(gz.NUM_VENUES):
+            stored = [k for k, state in enumerate(self.status[venue]) if state != "dropped"]
+            if any(self.status[venue][k] != "stored" or shadow.beat_cycle[venue][k] is None for k in stored):
+                self.report.fail("token wait: venue %d has stored entries without a beat, so grants cannot be "
+                                 "counted" % venue)
+                return
+
+        # Sort every grant into a possible older conforming token or certainly not
+        not_conforming = [None] * len(self.beats)
+        for position in range(len(self.beats)):
+            other = self.beat_entry[position]
+            if other is not None:
+                not_conforming[position] = shadow.never_conforming(other.venue, other.index)
+        for venue in range(gz.NUM_VENUES):
+            if self.entries[venue]:
+                never = sum(1 for k in range(len(self.entries[venue])) if self.status[venue][k] == "stored"
+                            and shadow.never_conforming(venue, k))
+                measured = sum(1 for k in range(len(self.entries[venue])) if self.status[venue][k] == "stored"
+                               and shadow.conforming_token(venue, k))
+                self.report.note("token wait: venue %d has %d conforming tokens and %d certainly not conforming "
+                                 "of %d entries" % (venue, measured, never, len(self.entries[venue])))
+        levels = 4
+        beat_cycles = [cycle for cycle, _ in self.beats]
+        previous_position = {}
+        for venue in range(gz.NUM_VENUES):
+            positions = [position for position, _ in self.published[venue]]
+            for k in range(1, len(positions)):
+                previous_position[positions[k]] = positions[k - 1]
+        measured = skipped = failed = 0
+        worst = None
+        possible = 0
+        widest = (0,)
+        by_others = {}
+        worst_venue = defaultdict(int)
+        for position, (cycle, beat) in enumerate(self.beats):
+            entry = self.beat_entry[position]
+            if entry is None or not shadow.conforming_token(entry.venue, entry.index):
+                continue
+            if not shadow.steady_between(entry.cycle, cycle):
+                skipped += 1
+                continue
+            bounds = shadow.venue(entry.venue)
+            if bounds.claimed and not bounds.known:
+                earliest = entry.cycle + RELEASE_DELAY
+            else:
+                earliest = bounds.earliest[bounds.position[entry.index]]
+            key = (entry.stamp, entry.venue)
+            first = max(bisect.bisect_left(beat_cycles, earliest + shadow.delay_bound),
+                        previous_position.get(position, -1) + 1)
+            count = reach = 0
+            for other_position in range(bisect.bisect_left(beat_cycles, entry.cycle + RELEASE_DELAY + 1), position):
+                other = self.beat_entry[other_position]
+                if other is None:
+                    continue
+                if (other.stamp, other.venue) < key and not not_conforming[other_position]:
+                    continue
+                reach += 1
+                if other_position >= first:
+                    count += 1
+            others = sum(1 for venue in range(gz.NUM_VENUES) if shadow.doubt(venue, earliest, cycle - 1) is not None)
+            bound = (levels + 2) + (2 * levels + 2) * others
+            if reach > bound:
+                possible += 1
+                widest = max(widest, (reach - bound, reach, bound, entry.venue, entry.cycle))
+            measured += 1
+            worst_venue[entry.venue] = max(worst_venue[entry.venue], count)
+            if worst is None or (count - bound, count) > (worst[0] - worst[1], worst[0]):
+                worst = (count, bound, entry, position)
+            by_others[others] = max(by_others.get(others, 0), count)
+            if count > bound:
+                failed += 1
+                if failed <= 10:
+                    self.report.fail("token wait: venue %d entry accepted at cycle %d (beat %d) waited through %d "
+                                     "other grants, above %d with %d venues that may not conform"
+                                     % (entry.venue, entry.cycle, position, count, bound, others))
+        if not measured:
+            self.report.fail("token wait: no conforming token was measured")
+            return
+        count, bound, entry, position = worst
+        self.report.note("token wait: %d tokens measured, %d skipped near held egress; closest to its bound "
+                         "venue %d cycle %d with %d of %d"
+                         % (measured, skipped, entry.venue, entry.cycle, count, bound))
+        self.report.note("token wait: worst per venue %s"
+                         % " ".join("%d:%d" % (v, worst_venue[v]) for v in sorted(worst_venue)))
+        self.report.note("token wait: worst and bound by the number N of venues that may not conform: %s"
+                         % " ".join("N=%d:%d/%d" % (n, by_others[n], (levels + 2) + (2 * levels + 2) * n)
+                                    for n in sorted(by_others)))
+        if possible:
+            self.report.note("token wait: %d tokens may be above the bound if every grant from the fourth cycle after "
+                             "accept is counted, most venue %d cycle %d with %d of %d"
+                             % (possible, widest[3], widest[4], widest[1], widest[2]))
+        if failed:
+            self.report.fail("token wait: %d tokens above the isolation bound" % failed)
 
     def index_entries(self):
         self.by_symbol = [defaultdict(list) for _ in range(gz.NUM_VENUES)]
@@ -862,7 +1339,9 @@ class Checker:
                         report.fail("dropped sum %d is outside %d to %d" % (sum(values), low, high))
             elif name == "EXACT":
                 self.exact()
-            elif name not in ("CONFORMING", "DROPS", "FINAL", "EVERY"):
+            elif name == "TOKENWAIT":
+                self.token_wait()
+            elif name not in ("CONFORMING", "DROPS", "FINAL", "EVERY", "SPAN"):
                 raise CheckError("unknown check %s" % name)
 
     def exact(self):

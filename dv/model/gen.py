@@ -106,6 +106,12 @@ class Case:
     def ready_random(self, cycle, percent, seed):
         self.events.append(gz.Event("READYRAND", cycle, (percent, seed)))
 
+    def ready_pattern(self, start, stop, high, low):
+        """Raise TREADY for high cycles, then drop it for low cycles, from start to stop."""
+        for cycle in range(start, stop, high + low):
+            self.ready(cycle, 1)
+            self.ready(cycle + high, 0)
+
     def read_counters(self, cycle):
         """Read every counter with nothing compared, for check.py."""
         for venue in range(gz.NUM_VENUES):
@@ -176,6 +182,39 @@ def bucket_arrivals(rng, start, stop, rate, share=14, credit_max=8):
         last = cycle
         cycles.append(cycle)
     return cycles
+
+
+# Shared traffic
+
+def quote_or_clear(case, cycle, venue, symbols, spread):
+    """A random quote on one of the first symbols, or one time in ten a clear."""
+    symbol = case.rng.randrange(symbols)
+    if case.rng.random() < 0.1:
+        case.clear(cycle, venue, symbol)
+    else:
+        case.random_quote(cycle, venue, symbol, spread=spread)
+
+
+def conforming_quotes(case, start, stop, symbols, spread):
+    """Quotes and clears from every venue within its default share."""
+    for venue in range(gz.NUM_VENUES):
+        for cycle in bucket_arrivals(case.rng, start + venue, stop, 0.045):
+            quote_or_clear(case, cycle, venue, symbols, spread)
+
+
+def venue_streams(case, rng, venues, start, stop, rate, share=14, sizes=1000):
+    """Records within each venue's share on its own 256 symbols, each raising the prices."""
+    for venue in venues:
+        for k, cycle in enumerate(bucket_arrivals(rng, start, stop, rate, share=share)):
+            case.update(cycle, venue, 256 * venue + k % 256, 10_000 + k, 1 + k % sizes, 20_000 + k, 1 + k % sizes)
+
+
+def send_heartbeats(case, start, stop, period, silent=None, silent_from=0):
+    """Heartbeats from every venue, one cycle apart per venue; the silent venue stops at silent_from."""
+    for venue in range(gz.NUM_VENUES):
+        for cycle in range(start + venue, stop, period):
+            if venue != silent or cycle < silent_from:
+                case.heartbeat(cycle, venue)
 
 
 # Core cases
@@ -280,13 +319,7 @@ def flood_backpressure(case):
 
 @case(BOTH, "exact")
 def random_within_shares(case):
-    for venue in range(gz.NUM_VENUES):
-        for cycle in bucket_arrivals(case.rng, 20 + venue, 4000, 0.045):
-            symbol = case.rng.randrange(32)
-            if case.rng.random() < 0.1:
-                case.clear(cycle, venue, symbol)
-            else:
-                case.random_quote(cycle, venue, symbol, spread=6)
+    conforming_quotes(case, 20, 4000, 32, 6)
 
 
 @case(BOTH, "rules")
@@ -296,11 +329,7 @@ def random_above_shares(case):
     for cycle in range(20, 5020):
         for venue in range(gz.NUM_VENUES):
             if case.rng.random() < rates[venue]:
-                symbol = case.rng.randrange(48)
-                if case.rng.random() < 0.1:
-                    case.clear(cycle, venue, symbol)
-                else:
-                    case.random_quote(cycle, venue, symbol, spread=6)
+                quote_or_clear(case, cycle, venue, 48, 6)
     case.ready(5100, 1)
     case.read_counters(5300)
 
@@ -427,14 +456,12 @@ def clears(case):
 
 def held_pool(case, pool_limit, senders, records, spacing):
     """Fill the egress path from venue 0, then send from held venues."""
-    case.ready(0, 0)
     limits = [32] * gz.NUM_VENUES
     for venue, limit in pool_limit.items():
         limits[venue] = limit
     if pool_limit:
         case.configure(0, pool_limit=pool_limit)
-    for k in range(150):
-        case.update(100 + k, 0, k, 10_000, 1 + k, 10_010, 1)
+    fill_egress_path(case, 100)
     arrivals = []
     for k in range(records):
         for slot, venue in enumerate(senders):
@@ -525,10 +552,7 @@ def resync_restart(case):
 def stale_lockout(case):
     timeout = 4000
     case.configure(0, stale_timeout=timeout)
-    for venue in range(gz.NUM_VENUES):
-        for cycle in range(100 + venue, 9000, 500):
-            if venue != 4 or cycle < 1000:
-                case.heartbeat(cycle, venue)
+    send_heartbeats(case, 100, 9000, 500, silent=4, silent_from=1000)
     for symbol in (1, 2, 3):
         case.update(200 + symbol, 4, symbol, 10_005, 10, 10_006, 10)
         case.update(300 + symbol, 6, symbol, 10_000, 10, 10_010, 10)
@@ -596,11 +620,7 @@ def isolation(case, loaded, start=300):
     # Seed the conforming load apart from --seed, because the loaded and baseline runs must offer the same arrivals
     rng = random.Random("isolation")
     stop = start + 20_000
-    for venue in range(1, gz.NUM_VENUES):
-        cycles = bucket_arrivals(rng, start, stop, 0.4 / 15, share=8)
-        for k, cycle in enumerate(cycles):
-            case.update(cycle, venue, 256 * venue + k % 256, 10_000 + k, 1 + k % 1000,
-                        20_000 + k, 1 + k % 1000)
+    venue_streams(case, rng, range(1, gz.NUM_VENUES), start, stop, 0.4 / 15, share=8)
     if loaded:
         for k, cycle in enumerate(range(start, stop)):
             case.update(cycle, 0, 4096 + k % 4096, 10_000 + k % 5000, 1 + k % 1000,
@@ -691,10 +711,7 @@ def halt_stale_during_sweep(case):
     cycle = populate(case, 15, range(128), 20) + 100
     populate(case, 9, range(128), cycle)
     case.configure(400, stale_timeout=timeout)
-    for venue in range(gz.NUM_VENUES):
-        for k in range(500 + venue, 12_000, 800):
-            if venue != 9 or k < 1000:
-                case.heartbeat(k, venue)
+    send_heartbeats(case, 500, 12_000, 800, silent=9, silent_from=1000)
     for venue in range(1, 4):
         for k in bucket_arrivals(case.rng, 600, 12_000, 0.04):
             if (venue, k) not in case.beat_cycles:
@@ -798,6 +815,47 @@ def montage_halted_same_price(case):
 
 # Flooding venue beside conforming ones
 
+@case(BOTH, "rules")
+def egress_drain_phases(case):
+    # Offer a little less than each TREADY pattern drains, so that the egress FIFO often runs
+    # out of stored beats in the cycle a new beat reaches it
+    rng = case.rng
+    loads = []
+    cycle = 100
+    for high, low in ((3, 1), (5, 3), (7, 1), (2, 1), (4, 1), (1, 1), (3, 2), (9, 1), (5, 2), (2, 3), (1, 2)):
+        period = high + low
+        for fraction in (0.8, 0.95):
+            stop = cycle + period * (1000 // period)
+            case.ready_pattern(cycle, stop, high, low)
+            loads.append((cycle, stop, fraction * high / period))
+            cycle = stop
+
+    # Build short backlogs behind lows of random length
+    for longest, load in ((40, 0.15), (12, 0.35)):
+        stop = cycle + 6000
+        while cycle < stop:
+            low = rng.randint(1, longest)
+            high = rng.randint(1, 8)
+            case.ready(cycle, 0)
+            case.ready(cycle + low, 1)
+            loads.append((cycle, cycle + low + high, load))
+            cycle += low + high
+    case.ready(cycle, 1)
+
+    # Send on each venue's own symbols, so that every stored record publishes
+    index = [0] * gz.NUM_VENUES
+    for start, stop, load in loads:
+        for offered in range(start, stop):
+            for venue in range(gz.NUM_VENUES):
+                if rng.random() < load / gz.NUM_VENUES:
+                    k = index[venue]
+                    index[venue] += 1
+                    case.update(offered, venue, 256 * venue + k % 256, 10_000 + k % 5000, 1 + k % 1000,
+                                20_000 + k % 5000, 1 + k % 1000)
+    case.read_counters(cycle + 1000)
+    case.checks.append("FINAL")
+
+
 def flood(case, venue, start, stop, symbols, first_symbol):
     """One record per cycle, each raising its symbol's prices so that every stored one publishes."""
     for k, cycle in enumerate(range(start, stop)):
@@ -894,9 +952,7 @@ def isolation_during_sweep(case):
 def pool_fill_running(case):
     case.configure(0, pool_limit={0: 512})
     start, stop = 200, 12_200
-    for venue in range(1, gz.NUM_VENUES):
-        for k, cycle in enumerate(bucket_arrivals(case.rng, start, stop, 0.02)):
-            case.update(cycle, venue, 256 * venue + k % 256, 10_000 + k, 1 + k % 500, 20_000 + k, 1 + k % 500)
+    venue_streams(case, case.rng, range(1, gz.NUM_VENUES), start, stop, 0.02, sizes=500)
     flood(case, 0, start, stop, 4096, 4096)
     case.read_counters(stop + 1500)
     case.checks.append("CONFORMING fffe")
@@ -989,13 +1045,7 @@ def reset_mid_traffic(case):
     case.read(3, gz.ACTIVE_BASE + gz.CFG_TIE, 0, 0xFFFFFFFF)
     case.read(4, gz.SHADOW_BASE + gz.CFG_SHARE, 14, 0xFFFFFFFF)
     case.read(5, gz.ACTIVE_BASE + gz.CFG_POOL + 12, 32, 0xFFFFFFFF)
-    for venue in range(gz.NUM_VENUES):
-        for cycle in bucket_arrivals(case.rng, 50 + venue, 3000, 0.045):
-            symbol = case.rng.randrange(32)
-            if case.rng.random() < 0.1:
-                case.clear(cycle, venue, symbol)
-            else:
-                case.random_quote(cycle, venue, symbol, spread=6)
+    conforming_quotes(case, 50, 3000, 32, 6)
     check_conforming(case)
     case.read_counters(3300)
     case.checks.append("CONFORMING ffff")
@@ -1082,7 +1132,7 @@ def root_ties(case, tie_rule):
     case.update(360, 7, 1204, 10_000, 100, 10_005, 100)
     case.update(360, 8, 1204, 10_000, 100, 10_005, 100)
 
-    # Clear each winner
+    # Clear one venue of each tie, then quote it again
     for cycle, venue, symbol in ((400, 12, 1200), (420, 14, 1201), (440, 15, 1202), (460, 8, 1204)):
         case.clear(cycle, venue, symbol)
         case.update(cycle + 100, venue, symbol, 10_000, 100, 10_005, 100)
@@ -1326,9 +1376,7 @@ def egress_credit_stop(case):
             case.update(cycle, venue, symbol, 10_000 + k // 2, 10, 10_100, 10)
 
     # Free one beat at a time
-    for cycle in range(600, 700, 5):
-        case.ready(cycle, 1)
-        case.ready(cycle + 1, 0)
+    case.ready_pattern(600, 700, 1, 4)
     case.ready(900, 1)
     case.read_counters(1300)
     case.checks.append("NODROP")
@@ -1391,10 +1439,7 @@ def stale_refresh_by_drop(case):
     # Check that every venue starts fresh from the last init op
     for cycle in (40, 90):
         case.read(cycle, gz.REG_STALE, 0x0000, 0xFFFF)
-    for venue in range(gz.NUM_VENUES):
-        if venue != 7:
-            for cycle in range(300 + venue, 7000, 500):
-                case.heartbeat(cycle, venue)
+    send_heartbeats(case, 300, 7000, 500, silent=7)
     for k in range(60):
         case.update(300 + 5 * k, 7, 4300 + k, 10_000, 1 + k, 10_010, 1)
     for k in range(12):
@@ -1483,10 +1528,8 @@ def two_floods(case):
     case.configure(0, share=share)
     conforming = 0xFFFF & ~(1 << 0 | 1 << 8)
     start, stop = 300, 10_300
-    for venue in range(gz.NUM_VENUES):
-        if conforming >> venue & 1:
-            for k, cycle in enumerate(bucket_arrivals(case.rng, start, stop, 0.3 / 14, share=8)):
-                case.update(cycle, venue, 256 * venue + k % 256, 10_000 + k, 1 + k % 1000, 20_000 + k, 1 + k % 1000)
+    venues = [venue for venue in range(gz.NUM_VENUES) if conforming >> venue & 1]
+    venue_streams(case, case.rng, venues, start, stop, 0.3 / 14, share=8)
     for flooder in (0, 8):
         for k, cycle in enumerate(range(start, stop)):
             case.update(cycle, flooder, 4096 + 2048 * (flooder // 8) + k % 2048, 10_000 + k % 5000,
@@ -1502,13 +1545,7 @@ def time_jumps(case):
     # stamps on either side of a jump differ in their high bits
     for cycle, delta in ((1_000, (1 << 15) + 3), (2_000, (1 << 31) + 7), (3_000, (1 << 47) + 11)):
         case.jump(cycle, delta)
-    for venue in range(gz.NUM_VENUES):
-        for cycle in bucket_arrivals(case.rng, 20 + venue, 4_000, 0.045):
-            symbol = case.rng.randrange(24)
-            if case.rng.random() < 0.1:
-                case.clear(cycle, venue, symbol)
-            else:
-                case.random_quote(cycle, venue, symbol, spread=4)
+    conforming_quotes(case, 20, 4000, 24, 4)
 
 
 @case(BOTH, "rules")
@@ -1516,9 +1553,7 @@ def egress_patterns(case):
     # Toggle TREADY in fixed patterns under a load of about one record a cycle
     start = 100
     for on, off in ((1, 1), (2, 1), (1, 2), (3, 3), (1, 7)):
-        for cycle in range(start, start + 1200, on + off):
-            case.ready(cycle, 1)
-            case.ready(cycle + on, 0)
+        case.ready_pattern(start, start + 1200, on, off)
         start += 1200
     case.ready(start, 1)
     for cycle in range(100, start):
@@ -1598,6 +1633,240 @@ def commit_midway_live_symbol(case):
     case.read_status_every(first, first + 1000, 100)
     case.read_counters(first + 1500)
     case.checks.append("FINAL")
+
+
+# Conformance at the edges of a backlog
+
+EDGE_VENUE = 3
+EDGE_CONFORMING = (2, 9, 12)
+EDGE_FILLERS = (4, 5, 6, 7, 8, 10, 11, 13, 14, 15)
+
+
+class Symbols:
+    def __init__(self, first):
+        self.next = first
+
+    def take(self):
+        self.next += 1
+        return self.next - 1
+
+
+def edge_setup(case):
+    # Fillers and the backlogged venue get credit tokens only, so that their bursts hold
+    # the grant order against the backlog instead of taking spare slots
+    share = {v: 0 for v in range(gz.NUM_VENUES)}
+    share[EDGE_VENUE] = 120
+    for venue in EDGE_CONFORMING:
+        share[venue] = 4
+    for venue in EDGE_FILLERS:
+        share[venue] = 9
+    credit = {v: 16 for v in EDGE_FILLERS + (EDGE_VENUE,)}
+    case.configure(0, share=share, credit_max=credit)
+
+
+def edge_burst(case, symbols, start, count):
+    for venue in EDGE_FILLERS:
+        for k in range(count):
+            case.update(start + k, venue, symbols.take(), 10_000, 5, 10_020, 5)
+
+
+def edge_flood(case, symbols, start, count):
+    for k in range(count):
+        case.update(start + k, EDGE_VENUE, symbols.take(), 10_001, 7, 10_019, 7)
+
+
+def edge_checks(case, last):
+    for venue in EDGE_CONFORMING + EDGE_FILLERS:
+        case.checks.append("SPAN %d 0 %d" % (venue, last))
+    case.read_counters(last + 400)
+    case.checks.append("EVERY ffff")
+    case.checks.append("NODROP")
+    case.checks.append("FINAL")
+    case.checks.append("TOKENWAIT")
+
+
+@case(BOTH, "rules")
+def refill_fresh_order(case):
+    edge_setup(case)
+    symbols = Symbols(100)
+    plans = [(8, 48, 125), (8, 48, 135), (6, 48, 130), (4, 48, 140), (8, 44, 150), (2, 48, 128),
+             (8, 52, 160), (6, 48, 175)]
+    for episode, (pooled, second, fresh) in enumerate(plans):
+        base = 1000 + 1500 * episode
+
+        # Hold the venue behind a burst so that it spills into the pool
+        edge_burst(case, symbols, base, 4)
+        edge_flood(case, symbols, base + 4, gz.RESERVED_DEPTH + pooled)
+
+        # Hold its next tokens behind a second burst while the pool refills
+        burst = base + second
+        edge_burst(case, symbols, burst, 12)
+
+        # Send one fresh entry once the reserved queue has room again, while refilled entries may wait
+        first_fresh = burst + fresh
+        case.update(first_fresh, EDGE_VENUE, symbols.take(), 10_002, 9, 10_018, 9)
+        case.checks.append("SPAN %d %d %d 0" % (EDGE_VENUE, first_fresh, first_fresh))
+
+        # Offer conforming entries stamped just after the fresh ones
+        for index, venue in enumerate(EDGE_CONFORMING):
+            for k in range(2):
+                case.update(first_fresh + 1 + 3 * index + 12 * k, venue, symbols.take(), 10_003, 11, 10_017, 11)
+    edge_checks(case, 1000 + 1500 * len(plans))
+
+
+@case(BOTH, "rules")
+def spill_after_accept_order(case):
+    edge_setup(case)
+    symbols = Symbols(100)
+    for episode, pooled in enumerate((4, 8, 12, 16)):
+        base = 1000 + 1500 * episode
+
+        # Store a full reserved queue while conforming, then spill behind a burst
+        edge_burst(case, symbols, base, 4)
+        edge_flood(case, symbols, base + 4, gz.RESERVED_DEPTH + pooled)
+
+        # Claim no count, because the venue can spill before these tokens are released
+        case.checks.append("SPAN %d %d %d 0" % (EDGE_VENUE, base + 4, base + 4 + gz.RESERVED_DEPTH - 1))
+
+        # Offer conforming entries younger than the whole flood
+        for index, venue in enumerate(EDGE_CONFORMING):
+            for k in range(2):
+                case.update(base + 30 + 4 * index + 20 * k, venue, symbols.take(), 10_003, 11, 10_017, 11)
+    edge_checks(case, 1000 + 1500 * 4)
+
+
+SPARE_RETURN_CONFORMING = (1, 2, 6, 9, 14)
+
+
+def spare_return(case, flooders, flood_credit, flood_share):
+    share = {v: 0 for v in range(gz.NUM_VENUES)}
+    for venue in flooders:
+        share[venue] = flood_share
+    for venue in SPARE_RETURN_CONFORMING:
+        share[venue] = 24
+    case.configure(0, share=share, credit_max={v: flood_credit for v in flooders})
+    symbols = Symbols(100)
+    episodes = 16
+    for episode in range(episodes):
+        base = 1000 + 800 * episode
+
+        # Hold the floods' spare tokens behind a burst of conforming credit tokens
+        for venue in SPARE_RETURN_CONFORMING:
+            for k in range(6):
+                case.update(base + k, venue, symbols.take(), 10_000, 3, 10_030, 3)
+        for venue in flooders:
+            for k in range(20):
+                case.update(base + k, venue, symbols.take(), 10_001, 4, 10_029, 4)
+
+        # Offer one entry each around the time the spare tokens drain
+        for index, venue in enumerate(SPARE_RETURN_CONFORMING):
+            case.update(base + 24 + 4 * episode + index, venue, symbols.take(), 10_002, 5, 10_028, 5)
+    last = 1000 + 800 * episodes
+    for venue in SPARE_RETURN_CONFORMING:
+        case.checks.append("SPAN %d 0 %d" % (venue, last))
+    case.read_counters(last + 400)
+    case.checks.append("EVERY ffff")
+    case.checks.append("NODROP %04x" % sum(1 << v for v in SPARE_RETURN_CONFORMING))
+    case.checks.append("TOKENWAIT")
+
+
+@case(BOTH, "rules")
+def spare_return_isolation(case):
+    spare_return(case, (4,), 4, 64)
+
+
+@case(BOTH, "rules")
+def spare_return_pair(case):
+    spare_return(case, (4, 12), 4, 48)
+
+
+@case(BOTH, "rules")
+def spare_return_mixed(case):
+    # Draw the shares, caps and flood shapes from the seed
+    rng = case.rng
+    flooders = rng.choice([(4, 12), (4, 5), (4, 12, 13), (4,)])
+    conforming = [v for v in (1, 2, 6, 9, 14) if v not in flooders]
+    flood_share = rng.choice((8, 16, 32, 64))
+    flood_credit = rng.choice((1, 2, 4, 8, 16))
+    left = gz.SHARE_LIMIT - flood_share * len(flooders)
+    share = {v: 0 for v in range(gz.NUM_VENUES)}
+    for venue in flooders:
+        share[venue] = flood_share
+    for venue in conforming:
+        share[venue] = min(64, left // len(conforming))
+    case.configure(0, share=share, credit_max={v: flood_credit for v in flooders})
+    symbols = Symbols(100)
+    start, stop = 1000, 13_000
+    load = rng.choice((0.6, 0.8, 0.95))
+    for venue in conforming:
+        for cycle in bucket_arrivals(rng, start, stop, load * share[venue] / 256, share=share[venue]):
+            case.update(cycle, venue, symbols.take(), 10_000, 3, 10_030, 3)
+
+    # Flood above the share, then offer conforming entries as the flood stops
+    cycle = start + 100
+    while cycle < stop - 400:
+        length = rng.randrange(8, 40)
+        for venue in rng.sample(flooders, rng.randrange(1, len(flooders) + 1)):
+            for k in range(length):
+                if (venue, cycle + k) not in case.beat_cycles:
+                    case.update(cycle + k, venue, symbols.take(), 10_001, 4, 10_029, 4)
+        offset = rng.randrange(0, 40)
+        for index, venue in enumerate(conforming):
+            when = cycle + length + offset + 2 * index
+            if (venue, when) not in case.beat_cycles:
+                case.update(when, venue, symbols.take(), 10_002, 5, 10_028, 5)
+        cycle += length + rng.randrange(150, 600)
+    # Claim the conforming venues but require no count, because a drawn load near the share
+    # can leave some of their entries unconfirmed
+    for venue in conforming:
+        case.checks.append("SPAN %d 0 %d 0" % (venue, stop))
+    case.read_counters(stop + 400)
+    case.checks.append("EVERY ffff")
+    case.checks.append("NODROP %04x" % sum(1 << v for v in conforming))
+    case.checks.append("TOKENWAIT")
+
+
+BURST_FLOODERS = (0, 3, 4, 5, 7, 8, 10, 11, 12, 13, 15)
+BURST_CONFORMING = (1, 2, 6, 9, 14)
+
+
+@case(BOTH, "rules")
+def credit_burst_isolation(case):
+    # Flooders start from a full credit cap, so that their first CREDIT_MAX tokens keep
+    # their stamps as keys, then go on into spare tokens
+    share = {v: 0 for v in range(gz.NUM_VENUES)}
+    for venue in BURST_FLOODERS:
+        share[venue] = 8
+    for venue in BURST_CONFORMING:
+        share[venue] = 24
+    case.configure(0, share=share, credit_max={v: 16 for v in BURST_FLOODERS})
+    symbols = Symbols(100)
+    plans = [(2, 6, 24, 16), (3, 0, 24, 16), (4, 0, 18, 17), (6, 0, 18, 17), (8, 0, 18, 17), (11, 0, 17, 16),
+             (8, 0, 20, 18), (11, 0, 18, 17), (6, 6, 18, 17), (11, 6, 17, 16)]
+    for episode, (count, ahead, length, target) in enumerate(plans):
+        base = 1000 + 1500 * episode
+        flooders = BURST_FLOODERS[:count]
+
+        # Queue older conforming entries ahead of the floods
+        for venue in BURST_CONFORMING:
+            for k in range(ahead):
+                case.update(base - 8 + k, venue, symbols.take(), 10_000, 3, 10_030, 3)
+
+        # Flood past the credit cap
+        for venue in flooders:
+            for k in range(length):
+                case.update(base + k, venue, symbols.take(), 10_001, 4, 10_029, 4)
+
+        # Offer one conforming entry each, younger than the first sixteen of every flood
+        for index, venue in enumerate(BURST_CONFORMING):
+            case.update(base + target + index, venue, symbols.take(), 10_002, 5, 10_028, 5)
+    last = 1000 + 1500 * len(plans)
+    for venue in BURST_CONFORMING:
+        case.checks.append("SPAN %d 0 %d" % (venue, last))
+    case.read_counters(last + 400)
+    case.checks.append("EVERY ffff")
+    case.checks.append("NODROP %04x" % sum(1 << v for v in BURST_CONFORMING))
+    case.checks.append("TOKENWAIT")
 
 
 # Output

@@ -8,6 +8,7 @@ import tempfile
 import unittest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import gen  # noqa: E402
 import gz_model as gz  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -202,30 +203,18 @@ class BlockModel(unittest.TestCase):
 def fabricate(directory, corrupt=None):
     """Write an observed.txt in stamp order from the model, as a conforming block would."""
     with open(os.path.join(directory, "stim.txt")) as handle:
-        events, timeline = gz.parse_stim(handle.read())
-    with open(os.path.join(directory, "expect.txt")) as handle:
-        build = "montage" if "CHECK BUILD montage" in handle.read() else "nbbo"
-    block = gz.Block(build)
-    block.run(events, timeline)
-    out = io.StringIO()
-    out.write("INIT 0\n")
-    for event in sorted((e for e in events if e.kind == "BEAT"), key=lambda e: (e.cycle, e.args[0])):
-        out.write("ACCEPT %d %d %d %064x\n" % (event.cycle, event.args[0], timeline.at(event.cycle), event.args[1]))
-    egress = -1
-    for k, (value, cycle) in enumerate(zip(block.beats, block.beat_cycles)):
-        egress = max(cycle + 20, egress + 1)
-        if k == corrupt:
-            value ^= 1 << 128
-        out.write("EGRESS %d %s\n" % (egress, gz.beat_hex(build, value)))
-    done = 0
-    for event in events:
-        if event.kind == "WRITE":
-            done = max(done + 1, event.cycle + 3)
-            out.write("WDONE %d %03x %08x 0\n" % (done, event.args[0], event.args[1]))
-    for cycle, address, data, response in block.reads:
-        out.write("RDONE %d %03x %08x %d\n" % (cycle + 3, address, data, response))
-    with open(os.path.join(directory, "observed.txt"), "w") as handle:
-        handle.write(out.getvalue())
+        segments = gz.split_segments(*gz.parse_stim(handle.read()))
+    fabricate_segments(directory, segments, corrupt=None if corrupt is None else (0, corrupt))
+
+
+def write_case(directory, case, extra=""):
+    """Write a hand-built case and return its parsed stimulus."""
+    stim = gen.stim_text(case)
+    with open(os.path.join(directory, "stim.txt"), "w") as handle:
+        handle.write(stim)
+    with open(os.path.join(directory, "expect.txt"), "w") as handle:
+        handle.write(gen.expect_text(case, "rules", directory) + extra)
+    return gz.parse_stim(stim)
 
 
 class CheckerOnModelTraces(unittest.TestCase):
@@ -284,8 +273,6 @@ class CheckerOnModelTraces(unittest.TestCase):
             self.assertEqual(result.returncode, 1, result.stdout)
 
     def test_sweep_after_halt(self):
-        sys.path.insert(0, HERE)
-        import gen
         with tempfile.TemporaryDirectory() as directory:
             case = gen.Case("halt_sweep", "nbbo", 1, gz.NUM_SYMBOLS)
             for symbol in range(5):
@@ -294,10 +281,7 @@ class CheckerOnModelTraces(unittest.TestCase):
             case.write(500, gz.REG_HALT, 1 << 3)
             case.read_counters(600)
             case.end(700)
-            with open(os.path.join(directory, "stim.txt"), "w") as handle:
-                handle.write(gen.stim_text(case))
-            with open(os.path.join(directory, "expect.txt"), "w") as handle:
-                handle.write(gen.expect_text(case, "rules", directory) + "CHECK FINAL\n")
+            write_case(directory, case, "CHECK FINAL\n")
             fabricate(directory)
             result = self.check(directory)
             self.assertEqual(result.returncode, 0, result.stdout)
@@ -315,8 +299,6 @@ class CheckerOnModelTraces(unittest.TestCase):
             self.assertEqual(result.returncode, 1, result.stdout)
 
     def test_reset_segments(self):
-        sys.path.insert(0, HERE)
-        import gen
         with tempfile.TemporaryDirectory() as directory:
             case = gen.Case("reset_segments", "nbbo", 1, gz.NUM_SYMBOLS)
             for venue in range(4):
@@ -330,12 +312,7 @@ class CheckerOnModelTraces(unittest.TestCase):
             case.read_counters(300)
             case.checks += ["CONFORMING ffff", "EXACT", "FINAL"]
             case.end(400)
-            with open(os.path.join(directory, "stim.txt"), "w") as handle:
-                handle.write(gen.stim_text(case))
-            with open(os.path.join(directory, "expect.txt"), "w") as handle:
-                handle.write(gen.expect_text(case, "rules", directory))
-            with open(os.path.join(directory, "stim.txt")) as handle:
-                events, timeline = gz.parse_stim(handle.read())
+            events, timeline = write_case(directory, case)
             segments = gz.split_segments(events, timeline)
             self.assertEqual(len(segments), 2)
             self.assertEqual(segments[1][1].at(0), timeline.at(399))
@@ -352,8 +329,6 @@ class CheckerOnModelTraces(unittest.TestCase):
             self.assertIn("exact: beat 4", result.stdout)
 
     def test_every_entry_publishes(self):
-        sys.path.insert(0, HERE)
-        import gen
         with tempfile.TemporaryDirectory() as directory:
             case = gen.Case("every", "nbbo", 1, gz.NUM_SYMBOLS)
             for k in range(40):
@@ -361,12 +336,7 @@ class CheckerOnModelTraces(unittest.TestCase):
             case.read_counters(1200)
             case.checks.append("EVERY 0007")
             case.end(1300)
-            with open(os.path.join(directory, "stim.txt"), "w") as handle:
-                handle.write(gen.stim_text(case))
-            with open(os.path.join(directory, "expect.txt"), "w") as handle:
-                handle.write(gen.expect_text(case, "rules", directory))
-            with open(os.path.join(directory, "stim.txt")) as handle:
-                segments = gz.split_segments(*gz.parse_stim(handle.read()))
+            segments = gz.split_segments(*write_case(directory, case))
             fabricate_segments(directory, segments)
             result = self.check(directory)
             self.assertEqual(result.returncode, 0, result.stdout)
