@@ -250,7 +250,7 @@ Findings
        in its reserved queue is not conforming. No design can issue the fresh
        entry first, because each venue's entries leave in arrival order.
      - Top-level ``refill_fresh_order`` and ``refill_fresh_order_montage``.
-       See the known failures for their state.
+       Pass under the corrected rule, and the fresh entry is not covered.
    * - R6-2
      - Venue 3 sends entries within its share, and then more, which spill
        before the earlier entries' tokens are released. Those tokens are keyed
@@ -262,8 +262,8 @@ Findings
        keying is left as it is, because keying such tokens by their stamp
        would let a flooding venue use the age of its first burst.
      - Top-level ``spill_after_accept_order`` and
-       ``spill_after_accept_order_montage``. See the known failures for
-       their state.
+       ``spill_after_accept_order_montage``. Pass under the corrected rule,
+       and the first burst is not covered.
    * - R6-3
      - Four venues each send their full CREDIT_MAX of entries and then more.
        A later token of a conforming venue waits behind their older credit
@@ -274,5 +274,7 @@ Findings
        conforming token, and N counts the venues that are not conforming at
        some time between the release and the grant.
      - Top-level ``credit_burst_isolation`` and
-       ``credit_burst_isolation_montage``. See the known failures for their
-       state.
+       ``credit_burst_isolation_montage``. Pass. The port checker cannot
+       tell when a token is released, so it leaves the bursting venues' older
+       tokens out of the count and counts no grant here. The sequencer
+       checker's isolation assertion, which reads the tokens inside, held.

@@ -67,6 +67,13 @@ LATENCY n      no live beat is later than n cycles
 SWEEP c n      every symbol without live traffic shows a sweep beat within n
                cycles of the commit in cycle c
 ISOLATION      the isolation figures, against the baseline run named in the case
+SPAN v f l [n] venue v's entries accepted in cycles f to l are held to stamp
+               order where the ports show that v conforms from each one's
+               acceptance to its beat, and at least n of them (all without n)
+               must be so
+TOKENWAIT      each conforming token waits for no more other grants than the
+               isolation bound, counting only grants that the ports show are
+               not of older conforming tokens
 THROUGHPUT n   all n updates are stored, and the last beat follows the last
                accept by at most twice the latency limit
 ============== =================================================================
@@ -262,6 +269,14 @@ Ordering and fairness
        ``isolation_during_sweep``, ``two_floods``, each on both builds, unit
        ``isolation``
      - ``cp_lone_head_pass``
+   * - The edges of the conforming definition: a venue with refilled entries
+       waiting, entries released after their venue started to spill, credit
+       bursts of CREDIT_MAX, and venues moving in and out of their shares
+       (Grant order)
+     - ``refill_fresh_order``, ``spill_after_accept_order``,
+       ``credit_burst_isolation``, ``spare_return_isolation``,
+       ``spare_return_pair``, ``spare_return_mixed``, each on both builds
+     -
    * - Stamp order across forward jumps of the time input past 2^15, 2^31
        and 2^47 ns (Grant order)
      - ``time_jumps``, ``time_jumps_montage``
