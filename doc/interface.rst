@@ -236,8 +236,9 @@ cycle:
   release and the grant. With one flooding venue this is 16 slots. The bound
   allows for the tokens a non-conforming venue can hold in its leaf and in the
   node FIFOs on its path. It is measured by the testbenches and asserted in
-  simulation, but the bounded proof is not deep enough to reach it (see the
-  known issues of the README).
+  simulation. The bounded proof covers one non-conforming venue for 20
+  cycles, in which no wait reaches the bound (see the known issues of the
+  README).
 * Work conservation. No live slot is left idle while a venue holds a
   releasable entry whose token has reached the grant stage.
 

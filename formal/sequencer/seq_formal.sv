@@ -21,7 +21,9 @@ module seq_formal
 #(
     parameter int RESERVED = 4,
     parameter bit FIXED_SETTINGS = 1'b0,
-    parameter int TIME_BITS = TIME_W
+    parameter int TIME_BITS = TIME_W,
+    parameter logic [3:0] FLOOD = 4'b0101,
+    parameter int FIRST_STAMP = 1
 ) (
     input logic clk,
 
@@ -31,7 +33,9 @@ module seq_formal
     input logic [1:0] returned_choice,
     input logic sweep_choice,
     input logic [3:0][SHARE_W-1:0] share_choice,
-    input logic [3:0][CREDIT_MAX_W-1:0] credit_max_choice
+    input logic [3:0][CREDIT_MAX_W-1:0] credit_max_choice,
+    input logic watch_choice,
+    input logic [1:0] watch_venue_choice
 );
 
   localparam int VENUES = 4;
@@ -40,9 +44,6 @@ module seq_formal
   localparam int OVERFLOW = 2;
   localparam int INIT_CYCLES = 2;
   localparam int SLOT_W = $clog2(RESERVED);
-
-  // Venues 0 and 2 flood; 1 and 3 conform throughout
-  localparam logic [VENUES-1:0] FLOOD = 4'b0101;
 
   // Reset in the first cycle
   logic reset_done = 1'b0;
@@ -101,8 +102,15 @@ module seq_formal
   logic [VENUES-1:0][CREDIT_MAX_W-1:0] credit_max;
 
   // The isolation check takes fixed settings: the flooding venues share the
-  // whole 224 and every venue may hold as many credits as its queue
-  localparam logic [VENUES-1:0][SHARE_W-1:0] FIXED_SHARE = {9'd0, 9'd112, 9'd0, 9'd112};
+  // whole 224 equally and every venue may hold as many credits as its queue
+  localparam int FLOODING = int'(FLOOD[0]) + int'(FLOOD[1]) + int'(FLOOD[2]) + int'(FLOOD[3]);
+  localparam logic [SHARE_W-1:0] FLOOD_SHARE = SHARE_W'(SHARE_TOTAL_MAX / FLOODING);
+  localparam logic [VENUES-1:0][SHARE_W-1:0] FIXED_SHARE = {
+    FLOOD[3] ? FLOOD_SHARE : '0,
+    FLOOD[2] ? FLOOD_SHARE : '0,
+    FLOOD[1] ? FLOOD_SHARE : '0,
+    FLOOD[0] ? FLOOD_SHARE : '0
+  };
 
   if (FIXED_SETTINGS) begin : g_fixed
     assign share = FIXED_SHARE;
@@ -200,7 +208,7 @@ module seq_formal
   assign arrival_stamp = stamp_t'(time_count - TIME_BITS'(2));
 
   for (genvar v = 0; v < VENUES; v++) begin : g_queue
-    assign place[v] = rst_n && arrive[v] && (time_ns >= 64'd3);
+    assign place[v] = rst_n && arrive[v] && (time_ns >= 64'(FIRST_STAMP + 2));
     assign popped[v] = queue_bus.pop_valid && (queue_bus.pop_venue == venue_t'(v));
     assign overflow_busy[v] = (spill_count[v] != '0) || flight_valid[v];
     assign write_valid[v] = place[v] && room[v] && !overflow_busy[v];
@@ -371,20 +379,22 @@ module seq_formal
   end
 
   // Isolation: other grants between a conforming release and its grant.
-  // A venue stops conforming for good once it is backlogged or releases a
-  // spare token, as in the sequencer checker.
-  localparam int SNAP_W = 8;
+  // The environment picks one release to follow, so over all runs every
+  // release is checked. A venue stops conforming for good once it is
+  // backlogged or releases a spare token, as in the sequencer checker.
+  localparam int COUNT_W = 5;
 
   logic [VENUES-1:0] conforming_now;
   logic [VENUES-1:0] conforming_next;
-  logic [SNAP_W-1:0] other_grants;
-  logic [SNAP_W-1:0] snapshot[VENUES][RESERVED];
-  logic [SLOT_W-1:0] snap_read[VENUES];
-  logic [SLOT_W-1:0] snap_write[VENUES];
   logic grant_other;
   int nonconforming_count;
   int isolation_bound;
-  logic [SNAP_W-1:0] waited[VENUES];
+  logic watching;
+  logic [1:0] watch_venue;
+  logic [SLOT_W:0] watch_ahead;
+  logic [COUNT_W-1:0] watch_count;
+  logic watch_start;
+  logic watch_granted;
 
   always_comb begin
     for (int v = 0; v < VENUES; v++) begin
@@ -401,38 +411,38 @@ module seq_formal
       (!dut.credit_root_valid || !conforming_next[queue_bus.pop_venue[1:0]]);
   assign isolation_bound = (LEVELS + 2) + (2 * LEVELS + 2) * nonconforming_count;
 
+  // Follow the picked release up to its grant
+  assign watch_start = !watching && watch_choice && queue_bus.release_take[watch_venue_choice];
+  assign watch_granted = watching && popped[watch_venue] && watch_ahead == '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       conforming_now <= '1;
-      other_grants <= '0;
-      for (int v = 0; v < VENUES; v++) begin
-        snap_read[v] <= '0;
-        snap_write[v] <= '0;
-      end
+      watching <= 1'b0;
     end else begin
       conforming_now <= conforming_next;
-      other_grants <= other_grants + SNAP_W'(grant_other);
-      for (int v = 0; v < VENUES; v++) begin
-        if (queue_bus.release_take[v]) begin
-          snapshot[v][snap_write[v]] <= other_grants;
-          snap_write[v] <= snap_write[v] + 1'b1;
+      if (watch_start) begin
+        watching <= 1'b1;
+        watch_venue <= watch_venue_choice;
+        watch_ahead <= released_count[watch_venue_choice] - (SLOT_W + 1)'(popped[watch_venue_choice]);
+        watch_count <= COUNT_W'(grant_other);
+      end else if (watching) begin
+        if (popped[watch_venue]) begin
+          watching <= watch_ahead != '0;
+          watch_ahead <= watch_ahead - 1'b1;
         end
-        if (popped[v]) begin
-          snap_read[v] <= snap_read[v] + 1'b1;
+        // Hold the count at its top, which lies past every bound
+        if (grant_other && watch_count != '1) begin
+          watch_count <= watch_count + 1'b1;
         end
       end
     end
   end
 
+  // Check in the cycle of the grant itself, a step before a clocked check
   always_comb begin
-    for (int v = 0; v < VENUES; v++) begin
-      waited[v] = other_grants - snapshot[v][snap_read[v]];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (`CHECK_ISOLATION && rst_n && dut.credit_root_pop && conforming_next[queue_bus.pop_venue[1:0]]) begin
-      a_isolation : assert (int'(waited[queue_bus.pop_venue[1:0]]) <= isolation_bound);
+    if (`CHECK_ISOLATION && rst_n && watch_granted && dut.credit_root_pop && conforming_next[watch_venue]) begin
+      a_isolation : assert (int'(watch_count) <= isolation_bound);
     end
   end
 
@@ -455,7 +465,7 @@ module seq_formal
   always_ff @(posedge clk) begin
     if (`CHECK_COVER && rst_n) begin
       c_conforming_pair : cover (head_conforming && order_seen && queue_bus.head_venue != order_venue);
-      c_isolation_wait : cover (popped[1] && dut.credit_root_pop && waited[1] >= 8'd3);
+      c_isolation_wait : cover (watch_granted && watch_venue == 2'd1 && dut.credit_root_pop && watch_count >= 5'd3);
       c_spare_grant : cover (queue_bus.pop_valid && !dut.credit_root_valid);
       c_refilled_release : cover (queue_bus.release_take[0] && through_pool[0][SLOT_W'(release_pointer[0])] &&
           !overflow_busy[0]);
