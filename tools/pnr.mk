@@ -1,119 +1,160 @@
-# Layout of both builds at reduced size, and the gate-level checks
+# Layout of both builds unit by unit, and the gate-level checks
+
+# Folders that the equivalence targets read (BUILD is nbbo or montage, UNIT a
+# module of PNR_UNITS_BUILD)
+#   copy of rtl/ that synthesis read   $(call pnr_source_dir,BUILD)/rtl      = $(PNR_DIR)/BUILD/source/rtl
+#   netlist with every unit kept       $(call pnr_synth_netlist,BUILD)       = $(PNR_DIR)/BUILD/synth/netlist.v
+#   inner stages of that synthesis     $(call pnr_stages_dir,BUILD)          = $(PNR_DIR)/BUILD/synth/stages
+#   the unit's modules alone           $(call pnr_unit_netlist,BUILD,UNIT)   = $(PNR_DIR)/BUILD/UNIT/netlist.v
+#   routed netlist of the unit         $(call pnr_routed_netlist,BUILD,UNIT) = $(PNR_DIR)/BUILD/UNIT/flow/results/asap7/UNIT/base/6_final.v
+# PNR_DIR is build/pnr unless set. make pnr runs pnr-equiv-BUILD-UNIT after
+# the layouts, for each unit, where tools/equiv.mk defines that target.
+
 
 LAYPNR ?= $(shell command -v laypnr)
-EQCHECK ?= eqcheck
 POPPY ?= poppy
 PNR_SYMBOLS ?= 256
 PNR_DIR ?= $(BUILD_DIR)/pnr
-PNR_CORES ?= 3
+PNR_CORES ?= 6
+PNR_UNIT_CORES ?= 2
+PNR_SYNTH_THREADS ?= $(PNR_CORES)
 PNR_CONFIG ?= pnr/config.mk
 PNR_SDC ?= syn/constraints.sdc
-PNR_DONT_USE ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Layout units of each build
+# Each unit is a module that synthesis keeps whole, with the ports of its
+# text, and holds no other unit. The sequencer is laid out as its two trees,
+# its leaves, credit counters and issue stage, and the montage consolidation as
+# its sorters, merges and compactions, because each whole is far past 40,000
+# cells. The sequencer and the consolidation are kept as modules too, so that
+# the logic of their own that lies in no unit is counted apart from the top.
+PNR_UNITS_COMMON := gz_csr gz_publisher gz_ingress_lane gz_ingress_reserved gz_pool gz_venue_state \
+  gz_seq_tree gz_seq_leaf gz_seq_credit gz_issue gz_quote_table
+PNR_UNITS_nbbo := $(PNR_UNITS_COMMON) gz_consolidate_nbbo
+PNR_UNITS_montage := $(PNR_UNITS_COMMON) gz_bitonic_sorter gz_montage_merge gz_montage_compact
+PNR_PARENTS_nbbo := gz_sequencer
+PNR_PARENTS_montage := gz_sequencer gz_consolidate_montage
 
 pnr_source_dir = $(PNR_DIR)/$(1)/source
 pnr_synth_dir = $(PNR_DIR)/$(1)/synth
-pnr_flow_dir = $(PNR_DIR)/$(1)/flow
-pnr_equiv_dir = $(PNR_DIR)/$(1)/equiv
-pnr_results_dir = $(PNR_DIR)/$(1)/flow/results/asap7/$(1)/base
+pnr_synth_netlist = $(PNR_DIR)/$(1)/synth/netlist.v
+pnr_stages_dir = $(PNR_DIR)/$(1)/synth/stages
+pnr_unit_dir = $(PNR_DIR)/$(1)/$(2)
+pnr_unit_netlist = $(PNR_DIR)/$(1)/$(2)/netlist.v
+pnr_layout_build = $(if $(wildcard $(PNR_DIR)/$(1)/$(2)/same_as),$(shell cat $(PNR_DIR)/$(1)/$(2)/same_as),$(1))
+pnr_flow_dir = $(PNR_DIR)/$(call pnr_layout_build,$(1),$(2))/$(2)/flow
+pnr_routed_netlist = $(call pnr_flow_dir,$(1),$(2))/results/asap7/$(2)/base/6_final.v
 
-.PHONY: pnr $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS)) $(addprefix pnr-layout-,$(BUILDS))
+pnr_layouts = $(shell cat $(PNR_DIR)/layouts.txt 2>/dev/null)
+pnr_synth_threads = $(shell echo $$(( $(PNR_CORES) / $(words $(BUILDS)) > 0 ? $(PNR_CORES) / $(words $(BUILDS)) : 1 )))
+pnr_jobs = $(shell echo $$(( $(PNR_CORES) / $(PNR_UNIT_CORES) > 0 ? $(PNR_CORES) / $(PNR_UNIT_CORES) : 1 )))
 
-# Lay out the builds one after the other, read the reports and prove the netlists
+-include tools/equiv.mk
+
+.PHONY: pnr pnr-layouts pnr-equivs $(addprefix pnr-,$(BUILDS)) $(addprefix pnr-synth-,$(BUILDS)) \
+  $(addprefix pnr-units-,$(BUILDS))
+
+# Synthesize the builds side by side, lay out their units, read the reports and prove the units
 # Each step runs even if an earlier one failed, so that one run gives every figure.
 pnr:
 	@status=0; \
-	for build in $(BUILDS); do $(MAKE) --no-print-directory pnr-$$build || status=1; done; \
+	$(MAKE) --no-print-directory -k -j$(words $(BUILDS)) $(addprefix pnr-synth-,$(BUILDS)) \
+	  PNR_SYNTH_THREADS=$(pnr_synth_threads) || status=1; \
+	for build in $(BUILDS); do $(MAKE) --no-print-directory pnr-units-$$build || status=1; done; \
+	python3 pnr/units.py plan $(PNR_DIR) $(BUILDS) || status=1; \
+	start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(pnr_jobs) pnr-layouts || status=1; \
+	echo "pnr: every layout ended after $$(( $$(date +%s) - start )) s"; \
 	python3 pnr/check.py $(PNR_DIR) $(BUILDS) || status=1; \
-	for build in $(BUILDS); do $(MAKE) --no-print-directory pnr-equiv-$$build || status=1; done; \
+	$(MAKE) --no-print-directory pnr-equivs || status=1; \
 	exit $$status
 
-# Synthesize and lay out one build
+# Lay out one build alone
 $(addprefix pnr-,$(BUILDS)): pnr-%:
-	@$(MAKE) --no-print-directory pnr-synth-$*
-	@$(MAKE) --no-print-directory pnr-layout-$*
+	@$(MAKE) --no-print-directory pnr BUILDS=$*
 
-# Synthesize one build at the layout size
-# The RTL is copied first, and the reference and the stages for the
-# equivalence check are written from that copy, so that the proof compares the
-# routed netlist with the text it was built from even while rtl/ changes.
+# Synthesize one build at the layout size with every unit kept as a module
+# The RTL is copied first and synthesis reads the copy, so that the
+# equivalence check compares each routed unit with the text it was built from
+# even while rtl/ changes.
 $(addprefix pnr-synth-,$(BUILDS)): pnr-synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@rm -rf $(call pnr_source_dir,$*) $(call pnr_synth_dir,$*) $(call pnr_equiv_dir,$*)
-	@mkdir -p $(call pnr_source_dir,$*) $(call pnr_synth_dir,$*) $(call pnr_equiv_dir,$*)/in
+	@rm -rf $(PNR_DIR)/$*
+	@mkdir -p $(call pnr_source_dir,$*) $(call pnr_synth_dir,$*)
 	@cp -r rtl $(call pnr_source_dir,$*)/
-	@echo "pnr: writing the reference of $*"
-	@cd $(call pnr_source_dir,$*) && $(GATESYN) ref --top $(TOP) -f $(RTL_LIST) \
-	  -G BUILD=$(call build_param,$*) -G NUM_SYMBOLS=$(PNR_SYMBOLS) $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) \
-	  --findings $(abspath $(call pnr_equiv_dir,$*))/in/findings.txt -o $(abspath $(call pnr_equiv_dir,$*))/in/ref.v \
-	  > $(abspath $(call pnr_equiv_dir,$*))/ref.log 2>&1 \
-	  || { tail -20 $(call pnr_equiv_dir,$*)/ref.log; echo "pnr: reference of $* failed"; exit 1; }
-	@echo "pnr: synthesizing $* at $(PNR_SYMBOLS) symbols"
+	@echo "pnr: synthesizing $* at $(PNR_SYMBOLS) symbols, log in $(call pnr_synth_dir,$*)/synth.log"
 	@start=$$(date +%s); \
-	cd $(call pnr_source_dir,$*) && $(GATESYN) --top $(TOP) -f $(RTL_LIST) \
-	  -G BUILD=$(call build_param,$*) -G NUM_SYMBOLS=$(PNR_SYMBOLS) $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) \
-	  --sdc $(abspath $(PNR_SDC)) $(foreach pattern,$(PNR_DONT_USE),--dont-use '$(pattern)') --same-polarity \
-	  --mem-max-bits $(SYNTH_FLOP_MEMORY_BITS) --threads $(PNR_CORES) \
-	  --stages $(abspath $(call pnr_equiv_dir,$*))/in/stages --stat $(abspath $(call pnr_synth_dir,$*))/cells.rpt \
-	  -o $(abspath $(call pnr_synth_dir,$*))/netlist.v > $(abspath $(call pnr_synth_dir,$*))/synth.log 2>&1 \
-	  || { tail -20 $(abspath $(call pnr_synth_dir,$*))/synth.log; echo "pnr: synthesis of $* failed"; exit 1; }; \
+	cd $(call pnr_source_dir,$*) && $(GATESYN) $(abspath tools/synth.tcl) -top $(TOP) -list $(RTL_LIST) \
+	  -sdc $(abspath $(PNR_SDC)) -out $(abspath $(call pnr_synth_dir,$*)) \
+	  -libs "$(SYNTH_LIBS)" -macro_libs "$(SYNTH_MACRO_LIBS)" \
+	  -param BUILD=$(call build_param,$*) -param NUM_SYMBOLS=$(PNR_SYMBOLS) \
+	  -memory_limit $(SYNTH_FLOP_MEMORY_BITS) -threads $(PNR_SYNTH_THREADS) \
+	  -keep "$(PNR_UNITS_$*) $(PNR_PARENTS_$*)" -same_polarity 1 -stages $(abspath $(call pnr_stages_dir,$*)) \
+	  > $(abspath $(call pnr_synth_dir,$*))/synth.log 2>&1 \
+	  || { grep -E "ERROR|Error" $(abspath $(call pnr_synth_dir,$*))/synth.log | head -20; echo "pnr: synthesis of $* failed"; exit 1; }; \
 	echo "pnr: synthesis of $* done in $$(( $$(date +%s) - start )) s"; \
 	grep "FLOW-040" $(abspath $(call pnr_synth_dir,$*))/synth.log
+	@if grep -E "SDC-[0-9]+" $(call pnr_synth_dir,$*)/synth.log; then \
+	  echo "pnr: synthesis of $* passed over a constraint"; exit 1; \
+	fi
 
-# Run the flow from the synthesized netlist to the final reports
+# Write each unit's netlist to a folder of its own
+$(addprefix pnr-units-,$(BUILDS)): pnr-units-%:
+	@python3 pnr/units.py split $(call pnr_synth_netlist,$*) $(PNR_DIR)/$* --top $(TOP) $(PNR_UNITS_$*)
+
+# Lay out every planned unit, the largest first
+pnr-layouts: $(addprefix pnr-layout-,$(pnr_layouts))
+
+# Run the flow from a unit's netlist to the final reports
+# The flow's makefile runs one step at a time and stops at the first error,
+# because its steps leave files that later rules need but do not name.
 # The floorplan hook gives the virtual port clock of the constraints the
 # clock's arrival at the registers, and the router keeps it so at every later
 # step. Setting PNR_ALIGN_VIRTUAL_CLOCKS=1 in the environment was not enough.
-$(addprefix pnr-layout-,$(BUILDS)): pnr-layout-%:
-	@test -x "$(LAYPNR)" || { echo "pnr: the router is not installed"; exit 1; }
-	@rm -rf $(call pnr_flow_dir,$*)
-	@mkdir -p $(call pnr_flow_dir,$*)
-	@echo "pnr: laying out $*, log in $(call pnr_flow_dir,$*)/flow.log"
-	@start=$$(date +%s); \
-	$(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) BUILD=$* POST_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl) \
-	  WORK_HOME=$(abspath $(call pnr_flow_dir,$*)) OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(PNR_CORES) \
-	  SYNTH_NETLIST_FILES=$(abspath $(call pnr_synth_dir,$*))/netlist.v finish \
-	  > $(call pnr_flow_dir,$*)/flow.log 2>&1; \
-	status=$$?; \
-	echo "wall $$(( $$(date +%s) - start )) s" > $(call pnr_flow_dir,$*)/wall.txt; \
-	if [ $$status -ne 0 ]; then \
-	  tail -20 $(call pnr_flow_dir,$*)/flow.log; echo "pnr: layout of $* failed with status $$status"; exit 1; \
+define pnr_layout_rule
+pnr-layout-$(1)-%:
+	@test -x "$$(LAYPNR)" || { echo "pnr: the router is not installed"; exit 1; }
+	@test -f $$(call pnr_unit_netlist,$(1),$$*) || { echo "pnr: no netlist of $(1) $$*, run make pnr"; exit 1; }
+	@rm -rf $$(call pnr_unit_dir,$(1),$$*)/flow
+	@mkdir -p $$(call pnr_unit_dir,$(1),$$*)/flow
+	@echo "pnr: laying out $(1) $$*, log in $$(call pnr_unit_dir,$(1),$$*)/flow/flow.log"
+	@start=$$$$(date +%s); \
+	$$(MAKE) --no-print-directory -j1 --no-keep-going -f $$(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$$(abspath $$(PNR_CONFIG)) PNR_UNIT=$$* POST_FLOORPLAN_TCL=$$(abspath tools/pnr_ports.tcl) \
+	  WORK_HOME=$$(abspath $$(call pnr_unit_dir,$(1),$$*)/flow) OPENROAD_EXE=$$(LAYPNR) NUM_CORES=$$(PNR_UNIT_CORES) \
+	  SYNTH_NETLIST_FILES=$$(abspath $$(call pnr_unit_netlist,$(1),$$*)) finish \
+	  > $$(call pnr_unit_dir,$(1),$$*)/flow/flow.log 2>&1; \
+	status=$$$$?; \
+	echo "wall $$$$(( $$$$(date +%s) - start )) s" > $$(call pnr_unit_dir,$(1),$$*)/flow/wall.txt; \
+	if [ $$$$status -ne 0 ]; then \
+	  tail -n 5 $$(call pnr_unit_dir,$(1),$$*)/flow/flow.log; \
+	  echo "pnr: layout of $(1) $$* failed with status $$$$status"; exit 1; \
 	fi; \
-	echo "pnr: layout of $* done in $$(( $$(date +%s) - start )) s"
+	echo "pnr: layout of $(1) $$* done in $$$$(( $$$$(date +%s) - start )) s"
+endef
+$(foreach build,$(BUILDS),$(eval $(call pnr_layout_rule,$(build))))
 
-# Equivalence of each routed netlist with its RTL
-# The checker refuses inputs in its working folder, so they sit in in/ below it.
-# Where the reference holds x (an unreachable case arm, a read past the end),
-# the job lets the netlist take any value there, as gatesyn ref advises.
-EQUIV_BUDGET ?= 3600
-equiv_comma := ,
-equiv_libs = $(subst ' ','$(equiv_comma) ',$(foreach lib,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS),'$(lib)'))
+# Prove each unit of each build against its RTL, and the logic around them
+# The targets come from tools/equiv.mk. A unit laid out once for both builds
+# is proved against the RTL of each. The parents and the top are not laid
+# out, so their own logic is proved in the synthesized netlist, with the units
+# inside them as boxes. A job without a target fails, because its
+# equivalence has not been checked.
+pnr_unit_jobs = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(shell awk '{print $$1}' $(PNR_DIR)/$(build)/units.txt 2>/dev/null)))
+pnr_parent_jobs = $(foreach build,$(BUILDS),$(addprefix $(build)-,$(PNR_PARENTS_$(build)) $(TOP)))
 
-.PHONY: pnr-equiv $(addprefix pnr-equiv-,$(BUILDS))
-
-pnr-equiv: $(addprefix pnr-equiv-,$(BUILDS))
-
-$(addprefix pnr-equiv-,$(BUILDS)): pnr-equiv-%:
-	@test -f $(call pnr_results_dir,$*)/6_final.v || { echo "pnr-equiv: no routed netlist of $*, run make pnr"; exit 1; }
-	@test -d $(call pnr_equiv_dir,$*)/in/stages || { echo "pnr-equiv: no synthesis stages of $*, run make pnr"; exit 1; }
-	@test -f $(call pnr_equiv_dir,$*)/in/ref.v || { echo "pnr-equiv: no reference of $*, run make pnr"; exit 1; }
-	@rm -f $(call pnr_equiv_dir,$*)/in/routed.v $(call pnr_equiv_dir,$*)/result.txt
-	@cp $(call pnr_results_dir,$*)/6_final.v $(call pnr_equiv_dir,$*)/in/routed.v
-	@golden_x=free; \
-	if grep -qE "^(x|z|undriven|full_case|parallel_case) " $(call pnr_equiv_dir,$*)/in/findings.txt; then \
-	  golden_x=dont_care; echo "pnr-equiv: the reference of $* holds x, which may take any value"; \
-	fi; \
-	sed -e "s|@TOP@|$(TOP)|" -e "s|@LIBS@|$(equiv_libs)|" -e "s|@GOLDEN_X@|$$golden_x|" \
-	  -e "s|@THREADS@|$(PNR_CORES)|" -e "s|@BUDGET@|$(EQUIV_BUDGET)|" tools/equiv_job.yaml \
-	  > $(call pnr_equiv_dir,$*)/job.yaml
-	@echo "pnr-equiv: proving the routed netlist of $* against its RTL, log in $(call pnr_equiv_dir,$*)/eqcheck.log"
-	@start=$$(date +%s); \
-	cd $(call pnr_equiv_dir,$*) && $(EQCHECK) --config job.yaml > eqcheck.log 2>&1; \
-	status=$$?; \
-	echo "exit $$status wall $$(( $$(date +%s) - start )) s" > result.txt; \
-	tail -5 eqcheck.log; \
-	if [ $$status -ne 0 ]; then echo "pnr-equiv: $* not proved equivalent (exit $$status)"; exit 1; fi; \
-	echo "pnr-equiv: $* equivalent in $$(( $$(date +%s) - start )) s"
+pnr-equivs:
+	@status=0; \
+	for list in "$(pnr_unit_jobs)" "$(pnr_parent_jobs)"; do \
+	  test -n "$$list" || { echo "pnr-equiv: no units listed under $(PNR_DIR)"; status=1; }; \
+	done; \
+	for job in $(pnr_unit_jobs) $(pnr_parent_jobs); do \
+	  $(MAKE) --no-print-directory -q pnr-equiv-$$job > /dev/null 2>&1; \
+	  if [ $$? -eq 2 ]; then echo "pnr-equiv: no target pnr-equiv-$$job, not proved"; status=1; fi; \
+	done; \
+	$(MAKE) --no-print-directory -k -j$(pnr_jobs) $(addprefix pnr-equiv-,$(pnr_unit_jobs)) || status=1; \
+	$(MAKE) --no-print-directory -k -j$(pnr_jobs) $(addprefix pnr-equiv-,$(pnr_parent_jobs)) EQUIV_NETLIST=synth || status=1; \
+	exit $$status
 
 # Gate-level simulation of the synthesized netlists
 # The cell models start every flop at X and the run is four-state, so a

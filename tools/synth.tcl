@@ -1,7 +1,7 @@
 # Block synthesis script
 
 # Read the words
-array set option {-threads 1 -param {} -memory_limit 4096}
+array set option {-threads 1 -param {} -memory_limit 4096 -keep {} -same_polarity 0 -stages {}}
 foreach {name value} $argv {
   if {$name eq "-param"} {
     lappend option(-param) $value
@@ -29,6 +29,15 @@ foreach lib $option(-macro_libs) {
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 set_thread_count $option(-threads)
 set_memory_limit $option(-memory_limit)
+if {$option(-same_polarity)} {
+  set_design_rules -same_polarity
+}
+
+# Keep the layout units as modules with the ports of the text
+if {[llength $option(-keep)] > 0} {
+  puts "synth: keeping [llength $option(-keep)] modules: $option(-keep)"
+  set_keep_hierarchy -ports {*}$option(-keep)
+}
 
 # Collect the sources from the file list
 set sources {}
@@ -60,11 +69,16 @@ read_sdc $option(-sdc)
 
 # Keep the register copies of the RTL apart
 # Copies that split a wide fan-out load equal values, which synthesis would
-# otherwise join back into one register. Smaller builds may have none.
+# otherwise join back into one register. Smaller builds may have none. A kept
+# module's cells are named with a slash after its instance, so each pattern
+# is given in both spellings.
 set copy_patterns {
   u_publisher.write_address_copy[*]*
   u_publisher.write_value_copy[*]*
   u_ingress.u_pool.link_index[*]*
+  u_publisher/write_address_copy[*]*
+  u_publisher/write_value_copy[*]*
+  u_ingress.u_pool/link_index[*]*
 }
 foreach pattern $copy_patterns {
   set copies [get_cells -quiet $pattern]
@@ -75,7 +89,11 @@ foreach pattern $copy_patterns {
 }
 
 # Build
-synthesize
+if {$option(-stages) ne ""} {
+  synthesize -stages $option(-stages)
+} else {
+  synthesize
+}
 write_netlist $out_dir/netlist.v
 
 # Write the reports
