@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Summarize the layout reports of each build and check them against the sign-off criteria."""
+"""Read the layout reports of every unit of each build and check them against the sign-off criteria."""
 
 import argparse
 import os
@@ -61,29 +61,29 @@ def cell_report(path):
         if not match:
             break
         rows[match.group(1)] = (int(match.group(2)), float(match.group(3)))
-    for name in ("Macro", "Total"):
-        if name not in rows:
-            raise ReportError(f"{path}: no {name} row in the cell type report")
+    if "Total" not in rows:
+        raise ReportError(f"{path}: no Total row in the cell type report")
     return rows
 
 
-def read_build(flow_dir, build):
-    reports = os.path.join(flow_dir, "reports", PLATFORM, build, "base")
-    logs = os.path.join(flow_dir, "logs", PLATFORM, build, "base")
-    figures = {}
-
-    # Timing of each corner, and the flow's own summary
+def read_timing(reports, logs, figures):
     figures["slacks"] = corner_slacks(os.path.join(reports, "6_corners.rpt"))
     finish_path = os.path.join(reports, "6_finish.rpt")
     finish = read(finish_path)
     figures["setup_count"] = int(last_match(r"^setup violation count (\d+)", finish, finish_path, "setup violations"))
     figures["hold_count"] = int(last_match(r"^hold violation count (\d+)", finish, finish_path, "hold violations"))
 
-    # Routing
+
+def read_wiring(reports, logs, figures):
     wiring_path = os.path.join(reports, "6_wiring.rpt")
     wiring = read(wiring_path)
     figures["nets"] = int(last_match(r"^signal nets (\d+)$", wiring, wiring_path, "signal nets"))
     figures["unrouted"] = int(last_match(r"^unrouted nets (\d+)$", wiring, wiring_path, "unrouted nets"))
+    die = last_match(r"^die ([\d.]+) ([\d.]+)$", wiring, wiring_path, "the die size")
+    figures["die"] = (float(die[0]), float(die[1]))
+
+
+def read_routing(reports, logs, figures):
     grt_path = os.path.join(logs, "5_1_grt.log")
     figures["global_routed"] = int(last_match(r"\[INFO GRT-0014\] Routed nets: (\d+)", read(grt_path), grt_path,
                                               "the routed net count"))
@@ -94,31 +94,82 @@ def read_build(flow_dir, build):
                                                  route_path, "the violation count"))
     figures["drc"] = drc_count(os.path.join(reports, "5_route_drc.rpt"))
 
-    # Cells and area
+
+def read_cells(reports, logs, figures):
     report_path = os.path.join(logs, "6_report.log")
     cells = cell_report(report_path)
     physical = sum(cells.get(name, (0, 0.0))[0] for name in ("Fill cell", "Tap cell"))
     figures["cells"] = cells["Total"][0] - physical
-    figures["macros"] = cells["Macro"][0]
+    figures["macros"] = cells.get("Macro", (0, 0.0))[0]
     area = last_match(r"^Design area ([\d.]+) um\^2 ([\d.]+)% utilization", read(report_path), report_path,
                       "the design area")
     figures["area"] = float(area[0])
     figures["utilization"] = float(area[1])
 
+
+def read_wall(flow_dir, figures):
     wall_path = os.path.join(flow_dir, "wall.txt")
     figures["wall"] = int(last_match(r"^wall (\d+) s$", read(wall_path), wall_path, "the run time"))
-    return figures
+
+
+def read_layout(flow_dir, unit):
+    """Figures of one layout, and the reasons why any could not be read."""
+    reports = os.path.join(flow_dir, "reports", PLATFORM, unit, "base")
+    logs = os.path.join(flow_dir, "logs", PLATFORM, unit, "base")
+    figures = {}
+    errors = []
+    for reader in (read_timing, read_wiring, read_routing, read_cells):
+        try:
+            reader(reports, logs, figures)
+        except ReportError as error:
+            errors.append(str(error))
+    try:
+        read_wall(flow_dir, figures)
+    except ReportError as error:
+        errors.append(str(error))
+    return figures, errors
+
+
+def synthesis_cells(path):
+    """Cells of each module of the synthesized netlist, from its cell report."""
+    counts = {}
+    module = None
+    for line in read(path).splitlines():
+        match = re.match(r"^=== (.+) ===$", line)
+        if match:
+            module = match.group(1)
+            continue
+        match = re.match(r"^\s+(\d+)\s+[\d.]+ cells$", line)
+        if match and module is not None:
+            counts[module] = int(match.group(1))
+            module = None
+    if "design hierarchy" not in counts:
+        raise ReportError(f"{path}: no total of the design hierarchy")
+    return counts
+
+
+def read_units(build_dir):
+    path = os.path.join(build_dir, "units.txt")
+    units = []
+    for number, line in enumerate(read(path).splitlines(), 1):
+        words = line.split()
+        if len(words) < 3:
+            raise ReportError(f"{path}:{number}: cannot read '{line}'")
+        units.append((words[0], int(words[2])))
+    if not units:
+        raise ReportError(f"{path}: no units")
+    return units
 
 
 def failures_of(figures):
     failures = []
-    for (corner, check), slack in sorted(figures["slacks"].items()):
+    for (corner, check), slack in sorted(figures.get("slacks", {}).items()):
         if slack < 0:
             failures.append(f"{check} slack {slack:.2f} ps at {corner}")
     for key, name in (("setup_count", "setup violations"), ("hold_count", "hold violations"),
                       ("unrouted", "unrouted nets"), ("route_violations", "router violations"),
                       ("drc", "DRC violations in the report")):
-        if figures[key] != 0:
+        if figures.get(key, 0) != 0:
             failures.append(f"{figures[key]} {name}")
     return failures
 
@@ -130,32 +181,63 @@ def main():
     args = parser.parse_args()
 
     failed = 0
+    passed = 0
+    rows = []
     for build in args.builds:
-        flow_dir = os.path.join(args.pnr_dir, build, "flow")
-        print(f"pnr-check: reading {flow_dir}")
+        build_dir = os.path.join(args.pnr_dir, build)
+        print(f"pnr-check: reading {build_dir}")
         try:
-            figures = read_build(flow_dir, build)
+            synthesis = synthesis_cells(os.path.join(build_dir, "synth", "cells.rpt"))
+            units = read_units(build_dir)
         except ReportError as error:
             print(f"pnr-check: {build}: FAIL, {error}")
             failed += 1
             continue
-        print(f"  {'corner':<8}{'setup slack':>14}{'hold slack':>14}")
-        for corner in CORNERS:
-            print(f"  {corner:<8}{figures['slacks'][(corner, 'setup')]:>11.2f} ps"
-                  f"{figures['slacks'][(corner, 'hold')]:>11.2f} ps")
-        print(f"  cells {figures['cells']}, macros {figures['macros']}, "
-              f"area {figures['area']:.0f} um2 ({figures['utilization']:.0f}% of the core)")
-        print(f"  nets {figures['nets']}, globally routed {figures['global_routed']}, unrouted {figures['unrouted']}, "
-              f"router violations {figures['route_violations']}, DRC report {figures['drc']}")
-        print(f"  layout run time {figures['wall']} s")
-        failures = failures_of(figures)
-        if failures:
-            failed += 1
-            print(f"pnr-check: {build}: FAIL, " + ", ".join(failures))
-        else:
-            print(f"pnr-check: {build}: PASS")
-    passed = len(args.builds) - failed
-    print(f"{passed} passed, {failed} failed")
+
+        for unit, places in units:
+            same_path = os.path.join(build_dir, unit, "same_as")
+            layout_build = build
+            if os.path.isfile(same_path):
+                layout_build = read(same_path).strip()
+            flow_dir = os.path.join(args.pnr_dir, layout_build, unit, "flow")
+            figures, errors = read_layout(flow_dir, unit)
+            failures = failures_of(figures) + errors
+            if layout_build != build:
+                verdict = f"netlist of {layout_build}"
+            elif failures:
+                failed += 1
+                verdict = "FAIL"
+                print(f"pnr-check: {build} {unit}: FAIL, " + ", ".join(failures))
+            else:
+                passed += 1
+                verdict = "PASS"
+            rows.append((build, unit, synthesis.get(unit), figures, verdict))
+
+        # Report the logic that lies in no unit
+        laid_out = {unit for unit, _ in units}
+        rest = {module: count for module, count in synthesis.items()
+                if module not in laid_out and module != "design hierarchy"}
+        for module, count in sorted(rest.items()):
+            print(f"pnr-check: {build} {module}: {count} cells outside the units, not laid out")
+
+    # Print one line per unit, with the cells of synthesis and those placed
+    header = (f"{'build':<8}{'unit':<24}{'cells':>8}{'placed':>8}{'die um':>15}{'WC setup':>10}{'WC hold':>9}"
+              f"{'BC setup':>10}{'BC hold':>9}{'viol.':>7}{'wall s':>8}  result")
+    print(header)
+    for build, unit, cells, figures, verdict in rows:
+        slacks = figures.get("slacks", {})
+        columns = [
+            str(cells) if cells is not None else "?",
+            str(figures.get("cells", "?")),
+            "{:.1f}x{:.1f}".format(*figures["die"]) if "die" in figures else "?",
+        ]
+        columns += [f"{slacks[key]:.1f}" if key in slacks else "?"
+                    for key in (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"))]
+        columns += [str(figures.get("route_violations", "?")), str(figures.get("wall", "?"))]
+        widths = (8, 8, 15, 10, 9, 10, 9, 7, 8)
+        print(f"{build:<8}{unit:<24}" + "".join(f"{text:>{width}}" for text, width in zip(columns, widths))
+              + f"  {verdict}")
+    print(f"{passed} layouts passed, {failed} failed")
     return 1 if failed else 0
 
 

@@ -1,11 +1,13 @@
-# Layout of gz_nbbo_top on ASAP7
+# Layout of one unit on ASAP7
 
-# Pick the build
-BUILD ?= nbbo
+# Pick the unit
+# The unit is a module of the synthesized netlist, such as gz_pool or a
+# parameter variant of gz_seq_leaf.
+PNR_UNIT ?= gz_nbbo_top
 
 export PLATFORM = asap7
-export DESIGN_NAME = gz_nbbo_top
-export DESIGN_NICKNAME = $(BUILD)
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
 export PNR_SETTINGS_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export SDC_FILE = $(abspath $(PNR_SETTINGS_DIR)../syn/constraints.sdc)
 
@@ -23,11 +25,44 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Size the floorplan
-export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.60
-export MACRO_PLACE_HALO = 2 2
 
-# Report the corners and the wiring at the end
+# Place the register files in columns with empty channels on their pin side
+export MACRO_PLACE_HALO = 6 6
+export MACRO_ROWS_HALO_X = 12
+export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)macro_place.tcl
+
+# Size each unit's core
+# Below about 1,500 cells the utilization rule gives a core of some 20 um,
+# too short an edge for the 500 to 700 pins of a sequencer leaf or the issue
+# stage, so these get a 40 um square. The units with register files need
+# room for the macro columns and their channels beside the cells, and the
+# quote table, with 96 register files, the most. Their clock pins are reached
+# late in the tree, after the registers whose mean arrival the port clock
+# follows, so an input that goes straight to a register file missed hold by a
+# few picoseconds after routing. Hold is repaired to 20 ps in these units.
+SMALL_UNITS = gz_seq_credit gz_seq_leaf% gz_issue
+MACRO_UNITS = gz_pool gz_publisher
+ifneq ($(filter $(SMALL_UNITS),$(DESIGN_NAME)),)
+export DIE_AREA = 0 0 40 40
+export CORE_AREA = 2 2 38 38
+else ifneq ($(filter $(MACRO_UNITS),$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 30
+export HOLD_SLACK_MARGIN = 20
+else ifeq ($(DESIGN_NAME),gz_quote_table)
+export CORE_UTILIZATION = 25
+export HOLD_SLACK_MARGIN = 20
+else
+export CORE_UTILIZATION = 45
+endif
+
+# Stop the router after 12 iterations
+# The units that close do so within seven, and a unit that does not close
+# would otherwise hold the run for up to 64.
+export DETAILED_ROUTE_END_ITERATION = 12
+
+# Repair hold after the clock tree, and report the corners and the wiring at the end
+export POST_CTS_TCL = $(PNR_SETTINGS_DIR)hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_SETTINGS_DIR)finish_report.tcl

@@ -15,7 +15,7 @@ foreach corner $::env(CORNERS) {
     -format full_clock_expanded > $::env(REPORTS_DIR)/6_paths_$corner.rpt
 }
 
-# Count the signal nets with pins to join but no wire
+# Count the signal nets with pins to join but no wire, and measure the die
 set signal_nets 0
 set unrouted_nets 0
 foreach net [[ord::get_db_block] getNets] {
@@ -30,7 +30,10 @@ foreach net [[ord::get_db_block] getNets] {
     incr unrouted_nets
   }
 }
+set die [[ord::get_db_block] getDieArea]
+set dbu [[ord::get_db_block] getDbUnitsPerMicron]
 set wiring_file [open $::env(REPORTS_DIR)/6_wiring.rpt w]
 puts $wiring_file "signal nets $signal_nets"
 puts $wiring_file "unrouted nets $unrouted_nets"
+puts $wiring_file [format "die %.2f %.2f" [expr {double([$die dx]) / $dbu}] [expr {double([$die dy]) / $dbu}]]
 close $wiring_file

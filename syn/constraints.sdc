@@ -1,4 +1,4 @@
-# Block constraints, 425 MHz, times in picoseconds
+# Block and unit constraints, 425 MHz, times in picoseconds
 
 set clock_period 2353
 set input_max 700
@@ -15,13 +15,16 @@ create_clock -name clk -period $clock_period [get_ports clk]
 create_clock -name port_clk -period $clock_period
 set_clock_uncertainty 50 [get_clocks {clk port_clk}]
 
-# Data ports only, because the reset is not buffered before placement
-set data_inputs [get_ports {time_ns* venue_tvalid* venue_tdata* egress_tready
-  s_axil_awaddr* s_axil_awvalid s_axil_wdata* s_axil_wstrb* s_axil_wvalid s_axil_bready
-  s_axil_araddr* s_axil_arvalid s_axil_rready}]
-set data_outputs [get_ports {venue_tready* egress_tvalid egress_tdata* s_axil_awready
-  s_axil_wready s_axil_bresp* s_axil_bvalid s_axil_arready s_axil_rdata* s_axil_rresp*
-  s_axil_rvalid}]
+# Collect the data ports
+# Every input but the clock and the reset carries data, at the top and at the
+# ports of each laid-out unit, so the lists are built rather than named.
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
+set data_outputs [all_outputs]
 
 set_input_delay -max $input_max -clock port_clk $data_inputs
 set_input_delay -min $input_min -clock port_clk $data_inputs
