@@ -101,7 +101,9 @@ cannot be stored is dropped and counted (see Overflow), so a venue never waits
 on another venue.
 
 Every accepted beat is classified exactly once as accepted, rejected or
-dropped, and the matching counter of its venue is incremented.
+dropped, and the matching counter of its venue is incremented. A beat accepted
+in cycle t is classified in cycle t + 3. Its counter, MAX_DEPTH, a GAP bit
+that it sets and a RESYNC request that it takes up all change in that cycle.
 
 Validation
 ~~~~~~~~~~
@@ -113,8 +115,9 @@ response sets it again. Either record sets it whether or not it is then
 rejected by a later check. Sequence arithmetic wraps at 64 bits. The checks
 are applied in this order to every non-heartbeat record:
 
-1. The sequence number is behind the expected one (``sequence < expected``).
-   The record is rejected and the expected number is unchanged.
+1. The sequence number is behind the expected one (``sequence < expected``,
+   compared as unsigned 64-bit numbers). The record is rejected and the
+   expected number is unchanged.
 2. Otherwise the expected number becomes ``sequence + 1``. If the sequence
    number was ahead of the expected one (and the record does not set it after
    reset or RESYNC), a gap is noted for the venue.
@@ -155,8 +158,10 @@ the spill register is occupied (and its entry is not written to the pool in
 that cycle) or the venue's entries on the overflow path would exceed
 POOL_LIMIT[v]. A venue whose egress is held therefore stores at most
 RESERVED_DEPTH + POOL_LIMIT[v] entries while the pool has room. The spill
-register waits for a pool write slot, which is granted round-robin among
-venues, so it waits at most NUM_VENUES cycles while a pool entry is free. A
+register waits for a pool write slot, which is granted round-robin among the
+venues whose spill register is occupied. A venue spilling alone therefore
+writes in every cycle, and a spill register waits at most NUM_VENUES cycles
+while a pool entry is free. A
 POOL_LIMIT lowered below a venue's current use stops new spills only, and
 entries already in the pool stay. A pop frees its reserved entry from the next
 cycle. Dropping never changes another venue's storage or timing.
@@ -458,7 +463,10 @@ takes effect, the epoch is incremented (wrapping at 16 bits), COMMIT_PENDING
 is set and a sweep starts. Ops issued in the cycle of the copy and later carry
 the new epoch and the new set. COMMIT_PENDING clears when every op issued
 before the copy, or in the cycle of the copy, has left the block, as a beat
-accepted on the egress port or as a suppressed result. Once it is clear, no
+accepted on the egress port or as a suppressed result. It clears in the second
+cycle after the last of these beats is accepted, or in the cycle in which the
+last of these suppressed results would have been first valid on an idle
+egress, whichever is later. Once it is clear, no
 beat of an older epoch can appear. A commit while COMMIT_PENDING is set
 extends it to the ops issued before the newer commit.
 
@@ -493,9 +501,11 @@ zero and a write has no effect. A write to a read-only register also returns
 SLVERR and has no effect.
 
 A read returns the register's value at the end of the cycle in which the read
-address is accepted, so a change made in that cycle is included. A counter
-event, a status change or an update of a write-one-to-clear register in a later
-cycle shows in the next read.
+address is accepted, so a change made in that cycle is included. Where this
+document speaks of a register's value in cycle T, as for the stale set or the
+active set, it means the value held during cycle T, which a read accepted in
+cycle T - 1 returns. A counter event, a status change or an update of a
+write-one-to-clear register in a later cycle shows in the next read.
 
 Registers
 ~~~~~~~~~
