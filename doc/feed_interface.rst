@@ -188,8 +188,10 @@ START_SEQ and H at START_SEQ. If START_SEQ is zero, E and H are set by the
 first event (message, heartbeat or end of session) that the arbiter sees at
 the head of line A or B, to its sequence number. When both lines present
 their first event in the same cycle, the lower sequence number starts the
-feed, and line A on equal numbers. The recovery input cannot start the feed,
-and its events before the start are dropped. When the lines are already far
+feed, and line A on equal numbers. The recovery input cannot start the feed.
+Its events up to and including the cycle in which the feed starts are dropped
+without adding to MESSAGES or DUPLICATES, while their frames and packets are
+counted as usual. When the lines are already far
 past START_SEQ, the block recovers at most the WINDOW/2 - 1 numbers before the
 first message it holds, and older numbers are declared lost at once by the
 forced loss below.
@@ -503,8 +505,13 @@ Address   Name                 Access Reset        Description
 At the product parameters PARAMETERS reads 0x40200A09. The three session
 registers are refused while the feed is enabled. Byte 0 of the session is the
 first byte of the field in the packet. STATUS.STALL and REQUEST_OUTSTANDING
-follow the definitions in Gap recovery. ENDED is set when the end-of-session
-beat is sent and cleared by the next enable.
+follow the definitions in Gap recovery. REQUEST_OUTSTANDING is set in the
+cycle of the decision to send and cleared in the cycle in which a loss is
+decided or the request is found done. A request is found done in the first
+cycle in which E is at or past the end of its range, and no earlier than the
+fourth cycle after the latest decision to send. ENDED is set as the drain
+forms the end-of-session beat, two cycles before that beat can first be valid
+on the egress, and is cleared by the next enable.
 
 The EXPECTED and HIGHEST pairs and every 48- or 64-bit counter share one
 capture register: a read of a low word captures the upper bits of that value,
@@ -590,11 +597,14 @@ Lines and interrupts
 ~~~~~~~~~~~~~~~~~~~~
 
 Line A or B is up from its first good frame until LINE_TIMEOUT nanoseconds
-pass without one, timed from ``time_ns`` when the control unit sees the frame
-end, and is then down until its next good frame. With
-LINE_TIMEOUT zero an up line stays up. A line going from up to down sets its
-LINE_DOWN bit. GAP_LOST is set by every gap beat, END_OF_SESSION by the
-end-of-session beat, and REFUSED_WRITE by every refused write. ``irq`` is high
+pass without one, timed from ``time_ns`` of the third cycle after the frame's
+last beat is taken, and is then down until its next good frame. A read
+accepted from the fourth cycle after that beat shows the line up, and one
+accepted from the third cycle after the first cycle whose ``time_ns`` is
+LINE_TIMEOUT or more above that time shows it down. With LINE_TIMEOUT zero
+an up line stays up. A line going from up to down sets its LINE_DOWN bit.
+GAP_LOST is set by every gap beat, END_OF_SESSION by the end-of-session beat,
+and REFUSED_WRITE by every refused write. ``irq`` is high
 while any bit of INTERRUPT_STATUS is set with its bit of INTERRUPT_MASK.
 
 Enable and disable
