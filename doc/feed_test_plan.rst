@@ -79,7 +79,11 @@ checks that:
   each drop counter of the recovery input equals the impaired copies and the
   case's own frames of that verdict), LAST_GOOD_TIME is the receive time of
   the last good frame, and the read-write registers hold their last write,
-* INTERRUPT_STATUS and STATUS agree with the gap and end-of-session beats.
+* INTERRUPT_STATUS and STATUS agree with the gap and end-of-session beats,
+* where a case writes the timer registers during a stall, the first gap beat
+  follows the write of AB_WAIT by at least the REQUEST_TIMEOUT periods
+  written, and by at most those periods plus the decision, late-start, drain
+  and hold cycles of the stall bound and 8 cycles for the egress.
 
 The model knows the cycle in which each frame ends, but not the cycle in which
 its packet reaches the arbiter, so it gives every result that an order it
@@ -309,6 +313,16 @@ Gap recovery
      - ``feed_both_lost_no_recovery``, ``feed_interrupts``, unit
        ``recovery_off`` and ``retry_zero``
      - ``cp_loss_without_request``
+   * - Timer registers written during a stall, which take effect at the next
+       comparison (Gap recovery)
+     - ``feed_timer_write_in_stall_1`` to ``feed_timer_write_in_stall_6``,
+       which stall with AB_WAIT at 20,000 ns and RETRY_LIMIT zero, and 200
+       to 2,000 cycles into the stall write RETRY_LIMIT (the seed modulo 3),
+       a REQUEST_TIMEOUT of 500 to 1,500 ns and then an AB_WAIT of 300 ns.
+       The stall assertions of the bound checkers leave such a stall
+       untimed, because the stall bound does not cover it.
+     - ``cp_request_repeat``, ``cp_loss_after_retries``,
+       ``cp_loss_without_request``
    * - A heartbeat above H that opens a stall for the tail (Ordering)
      - ``feed_tail_gap_heartbeat``, unit ``heartbeat_raises_highest``
      - ``cp_heartbeat_above_highest``, ``cp_stall_after_heartbeat``

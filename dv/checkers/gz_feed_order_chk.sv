@@ -226,7 +226,8 @@ module gz_feed_order_chk #(
   // dated and matched to its E two cycles back. A stall is left unchecked
   // where the bound is not given: egress TREADY low, a timer setting or the
   // step of time_ns changed, AB_WAIT not above the step, or REQUEST_TIMEOUT
-  // zero with requests on.
+  // zero with requests on. A change is looked for from the cycle the stall is
+  // dated from, so the two cycles before STATUS.STALL shows it count too.
   stamp_t time_back[2];
   seq_t expected_back[2];
   stamp_t step;
@@ -244,6 +245,7 @@ module gz_feed_order_chk #(
   logic requests_on;
   logic new_stall;
   logic settings_changed;
+  logic [1:0] changed_back;
   logic settings_outside;
   timer_t ab_wait_before;
   timer_t request_timeout_before;
@@ -315,6 +317,7 @@ module gz_feed_order_chk #(
     expected_back[0] <= expected;
     expected_back[1] <= expected_back[0];
     step_before <= step;
+    changed_back <= {changed_back[0], settings_changed};
   end
 
   always_ff @(posedge clk) begin
@@ -326,7 +329,7 @@ module gz_feed_order_chk #(
       stall_open <= 1'b1;
       stall_expected <= expected_back[1];
       stall_start <= time_back[1];
-      stall_waived <= !egress_tready || settings_outside;
+      stall_waived <= !egress_tready || settings_outside || settings_changed || (changed_back != '0);
       late_cycles <= late_first;
     end else begin
       if (!egress_tready || settings_changed || settings_outside) stall_waived <= 1'b1;

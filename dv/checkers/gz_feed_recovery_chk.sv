@@ -72,10 +72,17 @@ module gz_feed_recovery_chk #(
 
   // Stall run since it began or E last moved
   // The bound allows each of the RETRY_LIMIT + 2 timer decisions to come
-  // LAG_CYCLES late, at the largest step of time_ns seen so far.
+  // LAG_CYCLES late, at the largest step of time_ns seen so far. A run in
+  // which a timer register or RECOVERY_ENABLE changes is not timed, because
+  // the stall bound is given only for stalls without such writes. A change in
+  // the cycle that the run is dated from counts as one in the run.
   logic stall_run;
   stamp_t run_start;
   logic run_lost;
+  logic run_written;
+  logic written;
+  logic [$bits(timer_t)*2+RETRY_W:0] timers;
+  logic [$bits(timer_t)*2+RETRY_W:0] timers_before;
   stamp_t step;
   stamp_t step_max;
   stamp_t time_last;
@@ -84,25 +91,31 @@ module gz_feed_recovery_chk #(
   seq_t held_last;
 
   assign stall_run = enable && stall && !ended;
+  assign timers = {ab_wait, request_timeout, retry_limit, recovery_enable};
+  assign written = run_written || (timers != timers_before);
   assign step = time_ns - time_last;
   assign bound = 64'(ab_wait) + (64'(retry_limit) + 1) * 64'(request_timeout)
       + (64'(retry_limit) + 2) * LAG_CYCLES * step_max;
 
   always_ff @(posedge clk) begin
     time_last <= time_ns;
+    timers_before <= timers;
     if (!rst_n) begin
       step_max <= '0;
       run_lost <= 1'b0;
+      run_written <= 1'b0;
       held_cycles <= 0;
     end else begin
       if (step > step_max && time_last != '0) begin
         step_max <= step;
       end
       if (!stall_run || advance) begin
-        run_start <= time_ns;
-        run_lost  <= 1'b0;
-      end else if (loss_valid) begin
-        run_lost <= 1'b1;
+        run_start   <= time_ns;
+        run_lost    <= 1'b0;
+        run_written <= timers != timers_before;
+      end else begin
+        if (loss_valid) run_lost <= 1'b1;
+        if (timers != timers_before) run_written <= 1'b1;
       end
       if (!stall_run || advance || !held_valid || held_sequence != held_last || loss_valid) begin
         held_cycles <= 0;
@@ -247,7 +260,7 @@ module gz_feed_recovery_chk #(
   // Stall resolved in time
   a_stall_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stall_run && !run_lost && !loss_valid |-> time_ns - run_start <= bound)
+      stall_run && !run_lost && !loss_valid && !written |-> time_ns - run_start <= bound)
   else begin
     failures++;
     $error("stall of %0d ns without a loss, bound %0d ns", time_ns - run_start, bound);
@@ -256,7 +269,8 @@ module gz_feed_recovery_chk #(
   // Loss decided within the timer sum and the decision cycles of the stall bound
   // The stall reaches this unit a cycle after it begins, so each run is dated
   // a cycle back. Runs are checked only where the bound is given: a fixed
-  // step of time_ns, AB_WAIT above it and REQUEST_TIMEOUT not zero.
+  // step of time_ns, AB_WAIT above it, REQUEST_TIMEOUT not zero, and no
+  // change of the timer registers or RECOVERY_ENABLE.
   localparam int DECISION_CYCLES = 3;
   localparam int LATE_START_CYCLES = 2;
 
@@ -267,8 +281,6 @@ module gz_feed_recovery_chk #(
   stamp_t run_base;
   stamp_t timer_sum;
   stamp_t step_before;
-  logic [$bits(timer_t)*2+RETRY_W:0] timers;
-  logic [$bits(timer_t)*2+RETRY_W:0] timers_before;
   logic [15:0] late_cycles;
   logic [15:0] late_now;
   logic [15:0] decision_cycles;
@@ -277,14 +289,12 @@ module gz_feed_recovery_chk #(
   assign timer_sum = 64'(ab_wait) + (requests_on ? (64'(retry_limit) + 1) * 64'(request_timeout) : '0);
   assign decision_cycles = 16'(DECISION_CYCLES) * (requests_on ? 16'(retry_limit) + 16'd2 : 16'd1)
       + 16'(LATE_START_CYCLES) + 16'd1;
-  assign timers = {ab_wait, request_timeout, retry_limit, recovery_enable};
   assign run_first = stall_run && !advance && !run_open;
   assign late_now = (run_first ? 16'(time_last - time_last >= timer_sum) : late_cycles)
       + 16'(time_ns - (run_first ? time_last : run_base) >= timer_sum);
 
   always_ff @(posedge clk) begin
     step_before <= step;
-    timers_before <= timers;
     if (!rst_n || !stall_run || advance) begin
       run_open <= 1'b0;
       run_checked <= 1'b0;
@@ -293,7 +303,7 @@ module gz_feed_recovery_chk #(
       run_open <= 1'b1;
       if (run_first) begin
         run_base <= time_last;
-        run_checked <= (64'(ab_wait) > step) && (!requests_on || (request_timeout != '0));
+        run_checked <= (64'(ab_wait) > step) && (!requests_on || (request_timeout != '0)) && !written;
       end else if ((step != step_before) || (timers != timers_before) || (64'(ab_wait) <= step)) begin
         run_checked <= 1'b0;
       end

@@ -174,6 +174,7 @@ class Checker:
             self.check_clear()
             self.trace.counters = self.trace.snaps["before"]
         self.check_beats()
+        self.check_loss_after_write()
         self.check_requests()
         self.check_counters()
         self.check_reads()
@@ -321,6 +322,29 @@ class Checker:
             if gaps[-1] > effect + RACE_SLACK and not bit:
                 self.fail(f"GAP_LOST was cleared by a W1C in cycle {effect} although a gap beat left in cycle "
                           f"{gaps[-1]}")
+
+    # The first gap beat follows the timer write that lets the stall's timers
+    # run out, within the cycles that the model allows for the values written
+    def check_loss_after_write(self):
+        window = self.expect["flags"].get("LOSS_AFTER_WRITE")
+        if window is None:
+            return
+        address, earliest, latest = window.split()
+        address = int(address, 16)
+        earliest, latest = int(earliest), int(latest)
+        writes = [write for write in self.trace.writes if write[1] == address and write[3] == fm.OKAY]
+        gaps = [beat for beat in self.trace.beats if beat["kind"] == fm.KIND_GAP]
+        if not writes or not gaps:
+            self.fail(f"loss_after_write: {len(writes)} writes of {address:#05x} and {len(gaps)} gap beats "
+                      "in the trace")
+            return
+        effect = writes[-1][4] + 1
+        delay = gaps[0]["valid"] - effect
+        print(f"loss_after_write: write of {address:#05x} takes effect in cycle {effect}, first gap beat valid in "
+              f"cycle {gaps[0]['valid']}, {delay} cycles later ({earliest} to {latest} allowed)")
+        if not earliest <= delay <= latest:
+            self.fail(f"first gap beat {delay} cycles after the write of {address:#05x}, expected {earliest} to "
+                      f"{latest}")
 
     # Egress trace, split where a disable and enable restarted the feed
     def check_beats(self):

@@ -26,6 +26,15 @@ KIND_MESSAGE, KIND_GAP, KIND_END = 0, 1, 2
 # Cycles within which events of the two lines may reach the arbiter in either order
 ORDER_MARGIN = 40
 
+# Cycle terms of the stall bound: each timer decision, the late start of the
+# first timer, the drain, and one hold of the loss by each input
+DECISION_CYCLES = 3
+LATE_START_CYCLES = 2
+DRAIN_CYCLES = 5
+
+# Cycles allowed from the move of E to the gap beat's first valid cycle on the egress
+GAP_BEAT_CYCLES = 8
+
 # Verdicts in the order of the frame checks
 VERDICTS = ("DISABLED", "MAC_ERROR", "LENGTH", "PROTOCOL", "VERSION", "HEADER_CHECKSUM", "FRAGMENT",
             "ADDRESS", "PORT", "UDP_LENGTH", "UDP_CHECKSUM", "SHORT", "SESSION", "NO_ROOM")
@@ -375,6 +384,7 @@ class Case:
         self.flags = {}
         self.extra_rules = []
         self.forced_lost = []
+        self.loss_after_write = None
 
     def op(self, kind, *arguments, cycle=-1, tag="-"):
         """Append a control-port step; cycle -1 runs it as soon as the step before has finished."""
@@ -384,6 +394,14 @@ class Case:
         frame = Frame(len(self.frames), source, cycle, data, tuser, keep_ok, self.phase)
         self.frames.append(frame)
         return frame
+
+    def timers(self):
+        """AB_WAIT, REQUEST_TIMEOUT and RETRY_LIMIT once the timed writes have landed."""
+        values = {AB_WAIT: self.ab_wait, REQUEST_TIMEOUT: self.request_timeout, RETRY_LIMIT: self.retry_limit}
+        for _, address, data, _ in self.timed_writes:
+            if address in values:
+                values[address] = data
+        return values[AB_WAIT], values[REQUEST_TIMEOUT], values[RETRY_LIMIT]
 
     def filter(self, index):
         return InputConfig(self.networks[index].destination_address, self.networks[index].destination_port)
@@ -553,7 +571,7 @@ def end_numbers(case, timeline):
 
     # Answers of a replaying server reach the venue's last number
     replayed = None
-    if case.recovery_enable and case.retry_limit > 0 and case.server["mode"] == "replay" and case.messages:
+    if case.recovery_enable and case.timers()[2] > 0 and case.server["mode"] == "replay" and case.messages:
         replayed = max(case.messages) + 1
 
     numbers = set()
@@ -622,7 +640,8 @@ def expect_case(case):
         expect.done_at = end
 
     # Outcome of every number
-    requests = case.recovery_enable and case.retry_limit > 0 and case.request_ready[0] != "never"
+    ab_wait, _, retry_limit = case.timers()
+    requests = case.recovery_enable and retry_limit > 0 and case.request_ready[0] != "never"
     recover = requests and case.server["mode"] in ("prompt", "partial", "replay")
     maybe_recover = requests and case.server["mode"] not in ("never", "after_loss")
     line_numbers = sorted(expect.carried)
@@ -643,7 +662,7 @@ def expect_case(case):
             first = min(copy.cycle for copy in copies)
             position = bisect.bisect_right(tops, seq)
             revealed = earliest[position] if position < len(tops) else first
-            late = (first - revealed) * case.time_step > case.ab_wait // 2
+            late = (first - revealed) * case.time_step > ab_wait // 2
 
             # A message half a window or more beyond, seen first, can force this
             # number lost, and so can the first message after NO_ROOM drops
@@ -674,6 +693,24 @@ def expect_case(case):
         expect.sources[seq] = sources
     expect.counters = expected_counters(case, expect)
     return expect
+
+
+def loss_after_write(case):
+    """Earliest and latest cycle of the first gap beat, counted from the write that lets a stall's timers run out.
+
+    The stall has outlasted the new AB_WAIT when the write lands, and timer
+    values take effect at the next comparison after they are written, so the
+    terms of the stall bound run from the write instead of the stall's start.
+    Only the REQUEST_TIMEOUT periods are certain to pass before the loss.
+    """
+    _, request_timeout, retry_limit = case.timers()
+    requests = case.recovery_enable and retry_limit > 0
+    periods = (retry_limit + 1) * request_timeout if requests else 0
+    decisions = retry_limit + 2 if requests else 1
+    earliest = -(-periods // case.time_step)
+    latest = earliest + DECISION_CYCLES * decisions + LATE_START_CYCLES + DRAIN_CYCLES + len(INPUTS) \
+        + GAP_BEAT_CYCLES
+    return earliest, latest
 
 
 def expected_counters(case, expect):
@@ -726,7 +763,7 @@ def expected_counters(case, expect):
     # Every loss behind a request port that never takes a frame follows RETRY_LIMIT withdrawn requests
     holes = any(outcome == "L" for outcome in expect.outcome.values())
     if case.request_ready[0] == "never" and case.recovery_enable and holes:
-        rules.append(("REPEATS", "ge", case.retry_limit))
+        rules.append(("REPEATS", "ge", case.timers()[2]))
         rules.append(("REQUESTS", "eq", 0))
     return rules
 
@@ -742,9 +779,13 @@ def write_expect(path, case, expect, generator):
         handle.write(f"TIME_STEP {case.time_step}\n")
         handle.write(f"MAX_REQUEST {case.max_request}\n")
         handle.write(f"BACKPRESSURE {int(case.backpressure)}\n")
-        handle.write(f"RECOVERY {int(case.recovery_enable and case.retry_limit > 0)}\n")
+        retry_limit = case.timers()[2]
+        handle.write(f"RECOVERY {int(case.recovery_enable and retry_limit > 0)}\n")
         handle.write(f"REQUEST_READY {case.request_ready[0]}\n")
-        handle.write(f"RETRY_LIMIT {case.retry_limit}\n")
+        handle.write(f"RETRY_LIMIT {retry_limit}\n")
+        if case.loss_after_write is not None:
+            earliest, latest = loss_after_write(case)
+            handle.write(f"LOSS_AFTER_WRITE {case.loss_after_write:x} {earliest} {latest}\n")
         if case.server_late_risk:
             handle.write("LATE_RISK 1\n")
         server = case.server

@@ -20,6 +20,9 @@ FILL_OFFSET = -3
 # Cycles by which a late answer trails the loss decision at seed 0
 LOSS_OFFSET = -60
 
+# Cycles from a frame's last beat by which its first message has been taken, the latency goal
+TAKEN_AFTER_FRAME = 24
+
 
 def case(function):
     CASES[function.__name__] = function
@@ -573,6 +576,35 @@ def disable_with_request(feed):
     recovery = Line(feed, fm.INPUT_RECOVERY, middle + 100)
     recovery.send(fm.packet(feed.session, 2000, [fm.message_bytes(seq, 20) for seq in range(2000, 2005)]))
     feed.extra_rules = [("R_DROP_DISABLED", "eq", 1)]
+
+
+@case
+def timer_write_in_stall(feed):
+    # Line A skips three numbers, so the feed stalls with AB_WAIT at 20,000 ns
+    # and RETRY_LIMIT zero. Between 200 and 2,000 cycles into the stall the
+    # testbench writes RETRY_LIMIT (the seed modulo 3), a REQUEST_TIMEOUT of
+    # 500 to 1,500 ns and an AB_WAIT of 300 ns, AB_WAIT last. The stall has
+    # then outlasted the new AB_WAIT, so the hole must be declared lost under
+    # the new values alone, after their requests if RETRY_LIMIT is not zero.
+    # The server never answers.
+    feed.start_seq = 5000
+    feed.ab_wait = 20000
+    feed.retry_limit = 0
+    venue = Venue(feed, feed.start_seq, (6, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    stream(feed, venue, 5, [line_a], per_packet=5)
+    venue.packets(3, per_packet=3)
+    stream(feed, venue, 5, [line_a], per_packet=5, spacing=20)
+
+    # Write the timers inside the stall
+    stall = line_a.cycle + TAKEN_AFTER_FRAME
+    at = stall + feed.rng.randint(200, 2000)
+    timeout = 2 * feed.rng.randint(250, 750)
+    feed.timed_writes = [(at, fm.RETRY_LIMIT, feed.seed % 3, fm.OKAY),
+                         (at, fm.REQUEST_TIMEOUT, timeout, fm.OKAY),
+                         (at, fm.AB_WAIT, 300, fm.OKAY)]
+    feed.loss_after_write = fm.AB_WAIT
+    feed.server = {"mode": "never", "delay": 0, "per_packet": 0, "fraction": 0}
 
 
 # Egress backpressure
