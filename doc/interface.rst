@@ -198,60 +198,59 @@ A venue releases one token for each entry that has reached its reserved queue,
 in order, never for an entry still on the overflow path. An entry accepted in
 cycle t that goes straight to its reserved queue becomes releasable in cycle
 t + 3. A token released while the venue has at least 256 credit units pays 256
-and is a credit token. Otherwise it is a spare token.
+and is a credit token. Otherwise it is a spare token. Each tree has a FIFO of
+two tokens at every leaf, and a venue releases a token in every cycle in which
+it has a releasable entry and its leaf FIFO in that token's tree has room.
+Nothing else holds a release back.
 
-A token's key is the stamp of its entry. A venue that has entries on its
-overflow path or holds spare tokens is backlogged, and its tokens are keyed by
-the later of the stamp and the value ``time_ns`` had three cycles before the
-release. An entry that reached its reserved queue through the pool is keyed
-the same way, even when the venue's overflow path has emptied by its release.
-That value is the stamp of a beat that becomes releasable in the same cycle,
-so a backlogged venue can neither use the age of its backlog to pass a fresh
-token nor carry a key older than a token released after it.
+A venue is backlogged in a cycle when it has entries on its overflow path, an
+entry that came through the pool waits in its reserved queue, or it holds spare
+tokens (released and not yet granted). It is also backlogged in the cycle
+after any cycle in which it was backlogged and had an entry waiting for its
+release, so it stays backlogged until the cycle after the first cycle in
+which it was backlogged with nothing to release.
 
-A token keyed by its stamp because its venue was not backlogged is on time,
-and every other token is late. A releasable entry can wait for its release in
-three cases:
+A token's key is the stamp of its entry. The tokens of a backlogged venue are
+keyed by the later of the stamp and the value ``time_ns`` had three cycles
+before the release. That value is the stamp of a beat that becomes releasable
+in the same cycle, so a backlogged venue can neither use the age of its
+backlog to pass a fresh token nor carry a key older than a token released
+after it. An entry that was releasable while its venue was backlogged is keyed
+this way even when its venue has emptied its overflow path and holds no spare
+token by the time of its release, because its tree may have passed younger
+tokens in the meantime. A token keyed by its stamp because its venue was not
+backlogged is on time, and every other token is late.
 
-* A venue that holds spare tokens, has an empty overflow path and whose next
-  entry did not come through the pool releases no credit token until its spare
-  tokens have been granted.
-* A credit token that would be on time waits while a late credit token of the
-  same venue is in the credit tree.
-* A spare token released while an on-time credit token of its venue is in the
-  credit tree, or, for a venue that is not backlogged, while a late credit
-  token of its venue is there, is held at the venue's leaf and enters the
-  spare tree once those tokens have been granted. It counts as held from its
-  release, and it enters keyed as a late token released in the cycle it
-  enters.
-
-A leaf asks its spare tree for a place only for a token that can enter at
-once, so a token held at the leaf never holds up the spare tree, and the two
-trees never wait on each other.
-
-Because of these waits, a spare grant never issues an entry whose credit token
-is still in the tree. A venue also never conforms again while credit tokens it
-released as a backlogged venue are still waiting.
+A spare token is not granted while a credit token that its venue released on
+time is still in the credit tree. A grant pops the venue's oldest entry, which
+would then be the entry of that credit token, ahead of older conforming entries
+that may still be climbing the credit tree. The spare root waits until the
+credit token has been granted. Because both trees have the same depth and a
+venue releases its spare tokens after its on-time credit tokens, the spare
+token normally reaches its root after the credit token has been granted.
 
 Grant order
 ~~~~~~~~~~~
 
 In every live slot the oldest credit token is granted, ties going to the lower
-venue number. Only when no credit token can be granted is the oldest spare
+venue number. Only when no credit token can be granted is the spare root's
 token granted. A grant issues the venue's oldest stored entry, whichever token
-was granted, so each venue's entries are always issued in arrival order.
+was granted, so each venue's entries are always issued in arrival order. With
+no other traffic, an entry accepted in cycle t reaches the grant stage in cycle
+t + 8: its token is released in cycle t + 3 and passes the leaf FIFO and the
+four tree levels in one cycle each.
 
-A venue is conforming over an interval when, throughout it, it has nothing on
-its overflow path, no entry that came through the pool waits in its reserved
-queue, it holds no spare token and every token it releases is a credit token.
-A token released within such an interval is a conforming token. The Order
-guarantee speaks of entries whose venue is conforming from their acceptance
-until the release of their token. An entry accepted while its venue conforms
-but released after the venue has started to spill is keyed as backlogged and
-is not covered. With egress never held, every cycle after initialization is a
-slot, and a venue that never has more than RESERVED_DEPTH entries waiting and
-whose arrivals in every window of n cycles since initialization number at most
-``CREDIT_MAX[v] + n * SHARE[v] / 256`` is conforming throughout.
+A venue is conforming over an interval when, throughout it, it is not
+backlogged, none of its late credit tokens is in the credit tree, and every
+token it releases is a credit token. A token released within such an interval
+is a conforming token. The Order guarantee speaks of entries whose venue is
+conforming from their acceptance until the release of their token. An entry
+accepted while its venue conforms but released after the venue has started to
+spill is keyed as backlogged and is not covered. With egress never held, every
+cycle after initialization is a slot, and a venue that never has more than
+RESERVED_DEPTH entries waiting and whose arrivals in every window of n cycles
+since initialization number at most ``CREDIT_MAX[v] + n * SHARE[v] / 256`` is
+conforming throughout.
 
 The sequencer guarantees the following while the time input increases in every
 cycle:
@@ -265,12 +264,14 @@ cycle:
   release and the grant. With one flooding venue this is 16 slots. The bound
   allows for the tokens a non-conforming venue can hold in its leaf and in the
   node FIFOs on its path. It is measured by the testbenches and asserted in
-  simulation. The proof at 4 venues is bounded at 20 cycles with two
-  flooding venues, which reaches the first cycle in which the bound could
-  break with one non-conforming venue but not with two (see the known issues
-  of the README).
-* Work conservation. No live slot is left idle while a venue holds a
-  releasable entry whose token has reached the grant stage.
+  simulation. The proof at 4 venues is bounded (see the README's proof table).
+
+The sequencer is work-conserving, whatever the time input does:
+
+* Work conservation. No live slot is left idle while an entry that was
+  accepted 8 or more cycles earlier is stored and has not yet been granted.
+  The 8 cycles are the latency to the grant stage given above. At the 4 venues
+  and 2 tree levels of the proofs this latency is 6 cycles.
 
 Entries of non-conforming venues are issued in an order that this document
 leaves free, apart from each venue's own arrival order. A checker of the egress
@@ -412,8 +413,11 @@ Latency and throughput
 
 Latency is counted from the cycle a beat is accepted on its venue port to the
 first cycle its result is valid on the egress port, with no other traffic and
-TREADY high. It is at most 24 cycles in the nbbo build and 36 in the montage
-build. The block sustains one accepted update per cycle.
+TREADY high. It is 20 cycles in the nbbo build and 33 in the montage build:
+the entry is granted 8 cycles after its acceptance (see Grant order), and its
+result is first valid on the egress port 12 cycles (nbbo) or 25 cycles
+(montage) after its grant, with TREADY high. The requirement's limits are 24
+and 36 cycles. The block sustains one accepted update per cycle.
 
 Initialization, sweeps and commits
 ----------------------------------

@@ -13,7 +13,7 @@ module gz_seq_node
     input  logic   left_from_tail,
     input  logic   left_from_push,
     input  logic   left_below,
-    input  stamp_t left_clear_time,
+    input  stamp_t left_floor_key,
     output logic   left_pop,
 
     input  logic   right_valid,
@@ -23,7 +23,7 @@ module gz_seq_node
     input  logic   right_from_tail,
     input  logic   right_from_push,
     input  logic   right_below,
-    input  stamp_t right_clear_time,
+    input  stamp_t right_floor_key,
     output logic   right_pop,
 
     input  logic   out_pop,
@@ -60,8 +60,8 @@ module gz_seq_node
   logic [SOURCES-1:0] left_source;
   logic [SOURCES-1:0] right_source;
   logic [SOURCES-1:0][SOURCES-1:0] right_older_pair;
-  logic [SOURCES-1:0] left_before_clear;
-  logic [SOURCES-1:0] right_before_clear;
+  logic [SOURCES-1:0] left_before_floor;
+  logic [SOURCES-1:0] right_before_floor;
   logic left_valid_next;
   logic right_valid_next;
   logic right_older_next;
@@ -117,12 +117,13 @@ module gz_seq_node
     end
   end
 
-  // Compare candidates with the sibling clear time
-  // This is the clear time of the next cycle whenever the result is used,
-  // because a clear time loads only while nothing is below its side.
-  for (genvar s = 0; s < SOURCES; s++) begin : g_clear
-    assign left_before_clear[s]  = stamp_before(left_key[s], right_clear_time);
-    assign right_before_clear[s] = stamp_before(right_key[s], left_clear_time);
+  // Compare candidates with the sibling floor
+  // The floor bounds every key that can reach the sibling from this cycle on,
+  // so it also bounds those that arrive after the registered decision acts.
+  // A left key equal to the right floor may pass, because ties go left.
+  for (genvar s = 0; s < SOURCES; s++) begin : g_floor
+    assign left_before_floor[s]  = !stamp_before(right_floor_key, left_key[s]);
+    assign right_before_floor[s] = stamp_before(right_key[s], left_floor_key);
   end
 
   // Select the results for the next heads
@@ -135,13 +136,13 @@ module gz_seq_node
     end
   end
 
-  assign left_before_next = |(left_source & left_before_clear);
-  assign right_before_next = |(right_source & right_before_clear);
+  assign left_before_next = |(left_source & left_before_floor);
+  assign right_before_next = |(right_source & right_before_floor);
 
   // Pick the older head, ties to the left
   // A lone head moves when the empty side has nothing climbing, or when
-  // everything climbing there was released after that side was last empty and
-  // so carries a later key. What climbs is sampled a cycle before the move.
+  // nothing that can still climb there is older. What climbs is sampled a
+  // cycle before the move.
   assign take_left_next = left_valid_next &&
       (right_valid_next ? !right_older_next : (!right_below || left_before_next));
   assign take_right_next = right_valid_next &&

@@ -3,6 +3,7 @@
 module gz_seq_tree
   import gz_pkg::token_t;
   import gz_pkg::stamp_t;
+  import gz_pkg::stamp_before;
 #(
     parameter int NUM_VENUES = gz_pkg::NUM_VENUES
 ) (
@@ -17,6 +18,7 @@ module gz_seq_tree
     input  logic   [NUM_VENUES-1:0] leaf_from_tail,
     input  logic   [NUM_VENUES-1:0] leaf_from_push,
     input  logic   [NUM_VENUES-1:0] leaf_wanted,
+    input  logic   [NUM_VENUES-1:0] leaf_pending,
     output logic   [NUM_VENUES-1:0] leaf_pop,
 
     input  logic   root_pop,
@@ -38,7 +40,8 @@ module gz_seq_tree
   logic   [LAST:1] from_push;
   /* verilator lint_on UNUSEDSIGNAL */
   logic   [LAST:2] below;
-  stamp_t [LAST:2] clear_time;
+  stamp_t [LAST:2] floor_key;
+  stamp_t [LAST:2] floor_next;
 
   // Attach leaves
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_leaf
@@ -68,7 +71,7 @@ module gz_seq_tree
         .left_from_tail(from_tail[2*n]),
         .left_from_push(from_push[2*n]),
         .left_below(below[2*n]),
-        .left_clear_time(clear_time[2*n]),
+        .left_floor_key(floor_key[2*n]),
         .left_pop(pop[2*n]),
         .right_valid(valid[2*n+1]),
         .right_token(tokens[2*n+1]),
@@ -77,7 +80,7 @@ module gz_seq_tree
         .right_from_tail(from_tail[2*n+1]),
         .right_from_push(from_push[2*n+1]),
         .right_below(below[2*n+1]),
-        .right_clear_time(clear_time[2*n+1]),
+        .right_floor_key(floor_key[2*n+1]),
         .right_pop(pop[2*n+1]),
         .out_pop(pop[n]),
         .out_valid(valid[n]),
@@ -89,15 +92,34 @@ module gz_seq_tree
     );
   end
 
-  // Record, while a subtree is empty, the oldest key that can still enter it.
-  // Every token climbing there later carries this key or a later one.
-  for (genvar c = 2; c <= LAST; c++) begin : g_clear
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        clear_time[c] <= '0;
-      end else if (!valid[c] && !below[c]) begin
-        clear_time[c] <= fresh_time;
-      end
+  // Keep for every position a floor on the keys that can still arrive there
+  // A leaf's next token is keyed no earlier than its candidate's key, or than
+  // the fresh time when it has none. Each node takes the older of its
+  // children's heads and floors a cycle late, which only makes the floor
+  // older, so a lone head never passes a token that can still climb to its
+  // sibling with an older key.
+  for (genvar v = 0; v < NUM_VENUES; v++) begin : g_leaf_floor
+    assign floor_next[NUM_VENUES+v] = leaf_pending[v] ? leaf_push_key[v] : fresh_time;
+  end
+
+  for (genvar c = 2; c < NUM_VENUES; c++) begin : g_node_floor
+    stamp_t left_floor;
+    stamp_t right_floor;
+
+    assign left_floor = (valid[2*c] && stamp_before(
+        tokens[2*c].key, floor_key[2*c]
+    )) ? tokens[2*c].key : floor_key[2*c];
+    assign right_floor = (valid[2*c+1] && stamp_before(
+        tokens[2*c+1].key, floor_key[2*c+1]
+    )) ? tokens[2*c+1].key : floor_key[2*c+1];
+    assign floor_next[c] = stamp_before(right_floor, left_floor) ? right_floor : left_floor;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      floor_key <= '0;
+    end else begin
+      floor_key <= floor_next;
     end
   end
 

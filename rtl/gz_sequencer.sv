@@ -57,18 +57,19 @@ module gz_sequencer #(
   logic [NUM_VENUES-1:0] spare_leaf_pop;
   logic [NUM_VENUES-1:0] spare_granted;
   logic [NUM_VENUES-1:0] credit_granted;
-  // Spare pushes and parked tokens are read only by the bound checker
+  logic [NUM_VENUES-1:0] on_time_waiting;
+  // Spare pushes are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   `pragma diagnostic push
   `pragma diagnostic ignore="-Wunused-but-set-variable"
   logic [NUM_VENUES-1:0] spare_leaf_push;
-  logic [NUM_VENUES-1:0] spare_leaf_parked;
   `pragma diagnostic pop
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic credit_root_valid;
   logic credit_root_pop;
   logic spare_root_valid;
+  logic spare_root_ready;
   logic spare_root_pop;
 
   logic slot;
@@ -149,9 +150,9 @@ module gz_sequencer #(
         .spare_wanted(spare_leaf_wanted[v]),
         .spare_pop(spare_leaf_pop[v]),
         .spare_push(spare_leaf_push[v]),
-        .spare_parked(spare_leaf_parked[v]),
         .credit_granted(credit_granted[v]),
-        .spare_granted(spare_granted[v])
+        .spare_granted(spare_granted[v]),
+        .on_time_waiting(on_time_waiting[v])
     );
 
     assign spare_granted[v]  = spare_root_pop && (spare_root_token.venue == venue_t'(v));
@@ -172,6 +173,7 @@ module gz_sequencer #(
       .leaf_from_tail(credit_leaf_from_tail),
       .leaf_from_push(credit_leaf_from_push),
       .leaf_wanted(credit_leaf_wanted),
+      .leaf_pending(unreleased),
       .leaf_pop(credit_leaf_pop),
       .root_pop(credit_root_pop),
       .root_valid(credit_root_valid),
@@ -191,11 +193,18 @@ module gz_sequencer #(
       .leaf_from_tail(spare_leaf_from_tail),
       .leaf_from_push(spare_leaf_from_push),
       .leaf_wanted(spare_leaf_wanted),
+      .leaf_pending(unreleased),
       .leaf_pop(spare_leaf_pop),
       .root_pop(spare_root_pop),
       .root_valid(spare_root_valid),
       .root_token(spare_root_token)
   );
+
+  // Hold the spare root while its venue has a credit token released on time
+  // in the credit tree. A grant pops the venue's oldest entry, which would
+  // then be the entry of that token, ahead of older conforming entries that
+  // may still be climbing the credit tree.
+  assign spare_root_ready = spare_root_valid && !on_time_waiting[spare_root_token.venue];
 
   // Grant and issue
   assign returned = credit.returned;
@@ -223,7 +232,7 @@ module gz_sequencer #(
       .credit_root_valid(credit_root_valid),
       .credit_root_venue(credit_root_token.venue),
       .credit_root_pop(credit_root_pop),
-      .spare_root_valid(spare_root_valid),
+      .spare_root_valid(spare_root_ready),
       .spare_root_venue(spare_root_token.venue),
       .spare_root_pop(spare_root_pop),
       .slot(slot),

@@ -8,13 +8,13 @@ module gz_seq_node_chk
     input logic   left_valid,
     input token_t left_token,
     input logic   left_below,
-    input stamp_t left_clear_time,
+    input stamp_t left_floor_key,
     input logic   left_pop,
     input logic   left_from_tail,
     input logic   right_valid,
     input token_t right_token,
     input logic   right_below,
-    input stamp_t right_clear_time,
+    input stamp_t right_floor_key,
     input logic   right_pop,
     input logic   right_from_tail,
     input logic   right_older,
@@ -26,8 +26,10 @@ module gz_seq_node_chk
   logic left_pending;
   logic right_pending;
   logic heads_right_older;
-  logic left_before_clear;
-  logic right_before_clear;
+  stamp_t left_floor_q;
+  stamp_t right_floor_q;
+  logic left_before_floor;
+  logic right_before_floor;
   logic left_wins;
   logic right_wins;
   logic lone_pass;
@@ -41,20 +43,22 @@ module gz_seq_node_chk
       left_pending  <= left_below;
       right_pending <= right_below;
     end
+    left_floor_q  <= left_floor_key;
+    right_floor_q <= right_floor_key;
   end
 
   // Decide from the current heads alone
   assign heads_right_older = stamp_before(right_token.key, left_token.key);
-  assign left_before_clear = stamp_before(left_token.key, right_clear_time);
-  assign right_before_clear = stamp_before(right_token.key, left_clear_time);
+  assign left_before_floor = !stamp_before(right_floor_q, left_token.key);
+  assign right_before_floor = stamp_before(right_token.key, left_floor_q);
   assign left_wins = left_valid &&
-      (right_valid ? !heads_right_older : (!right_pending || left_before_clear));
+      (right_valid ? !heads_right_older : (!right_pending || left_before_floor));
   assign right_wins = right_valid &&
-      (left_valid ? heads_right_older : (!left_pending || right_before_clear));
+      (left_valid ? heads_right_older : (!left_pending || right_before_floor));
 
   // Flag a lone-head pass for the cover points
   // The node has no flag for it. The pass is a pop of the only valid child
-  // while the other child is pending, which the clear-time compare allows.
+  // while the other child is pending, which the floor compare allows.
   assign lone_pass = (left_pop && !right_valid && right_pending)
       || (right_pop && !left_valid && left_pending);
 
@@ -94,13 +98,13 @@ bind gz_seq_node gz_seq_node_chk u_node_chk (
     .left_valid(left_valid),
     .left_token(left_token),
     .left_below(left_below),
-    .left_clear_time(left_clear_time),
+    .left_floor_key(left_floor_key),
     .left_pop(left_pop),
     .left_from_tail(left_from_tail),
     .right_valid(right_valid),
     .right_token(right_token),
     .right_below(right_below),
-    .right_clear_time(right_clear_time),
+    .right_floor_key(right_floor_key),
     .right_pop(right_pop),
     .right_from_tail(right_from_tail),
     .right_older(right_older),

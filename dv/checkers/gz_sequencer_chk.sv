@@ -23,7 +23,6 @@ module gz_sequencer_chk #(
     input gz_pkg::stamp_t [NUM_VENUES-1:0] credit_push_key,
     input gz_pkg::stamp_t [NUM_VENUES-1:0] spare_push_key,
     input logic [NUM_VENUES-1:0] spare_push,
-    input logic [NUM_VENUES-1:0] spare_parked,
 
     // Trees, in heap numbering with leaf v at NUM_VENUES+v
     input logic [2*NUM_VENUES-1:1] credit_valid,
@@ -357,19 +356,31 @@ module gz_sequencer_chk #(
   else $error("a sequencer FIFO differs from its shadow");
 
   // Keying rule
-  // A venue with entries on its overflow path or spare tokens held takes the
-  // later of the stamp and the delayed time, every other venue its stamp.
+  // A backlogged venue takes the later of the stamp and the delayed time,
+  // every other venue its stamp. A venue is backlogged with entries on its
+  // overflow path or spare tokens held, and stays so while an entry that was
+  // releasable in a backlogged cycle waits.
   logic [NUM_VENUES-1:0][7:0] spare_held;
+  logic [NUM_VENUES-1:0] late;
+  logic [NUM_VENUES-1:0] late_after;
   logic key_rule;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       spare_held <= '0;
+      late_after <= '0;
     end else begin
       for (int v = 0; v < NUM_VENUES; v++) begin
         spare_held[v] <= spare_held[v] + 8'(release_take[v] && !pay[v]) -
             8'(grant && !credit_root_valid && spare_root_venue == venue_t'(v));
+        late_after[v] <= late[v] && unreleased[v];
       end
+    end
+  end
+
+  always_comb begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      late[v] = backlogged[v] || spare_held[v] != '0 || late_after[v];
     end
   end
 
@@ -379,7 +390,7 @@ module gz_sequencer_chk #(
     key_rule = 1'b1;
     for (int v = 0; v < NUM_VENUES; v++) begin
       later = (release_stamp[v] < release_ref) ? release_ref : release_stamp[v];
-      expected = (backlogged[v] || spare_held[v] != '0) ? later : release_stamp[v];
+      expected = late[v] ? later : release_stamp[v];
       if (pay[v]) begin
         key_rule &= credit_push_key[v] == expected;
       end
@@ -421,8 +432,8 @@ module gz_sequencer_chk #(
         spare_tokens_held += int'(spare_fifo[n].count != '0 && spare_fifo[n].head.venue == venue_t'(v));
         spare_tokens_held += int'(spare_fifo[n].count == 2'd2 && spare_fifo[n].tail.venue == venue_t'(v));
       end
-      token_count &= credit_tokens_held + spare_tokens_held + int'(spare_parked[v]) == int'(released_count[v]);
-      token_count &= spare_tokens_held + int'(spare_parked[v]) == int'(spare_held[v]);
+      token_count &= credit_tokens_held + spare_tokens_held == int'(released_count[v]);
+      token_count &= spare_tokens_held == int'(spare_held[v]);
     end
   end
 
@@ -493,10 +504,10 @@ module gz_sequencer_chk #(
       clear_past &= credit_clear_time[c] <= fresh_ref;
       for (int m = c; m <= LAST; m++) begin
         if (in_subtree(m, c)) begin
-          if (credit_fifo[m].count != '0 && conforming[credit_fifo[m].head.venue]) begin
+          if (m != c && credit_fifo[m].count != '0 && conforming[credit_fifo[m].head.venue]) begin
             clear_order &= credit_fifo[m].head.key >= credit_clear_time[c];
           end
-          if (credit_fifo[m].count == 2'd2 && conforming[credit_fifo[m].tail.venue]) begin
+          if (m != c && credit_fifo[m].count == 2'd2 && conforming[credit_fifo[m].tail.venue]) begin
             clear_order &= credit_fifo[m].tail.key >= credit_clear_time[c];
           end
           if (m != c && !credit_below_q[c]) begin
@@ -507,7 +518,7 @@ module gz_sequencer_chk #(
       for (int v = 0; v < NUM_VENUES; v++) begin
         if (in_subtree(NUM_VENUES + v, c) && unreleased[v] && conforming[v]) begin
           clear_order &= release_stamp[v] >= credit_clear_time[c];
-          if (!credit_below_q[c]) begin
+          if (!credit_below_q[c] && (c < NUM_VENUES || credit_fifo[c].count == '0)) begin
             quiet_empty &= release_stamp[v] >= release_ref;
           end
         end
@@ -584,7 +595,7 @@ module gz_sequencer_chk #(
 
   always_comb begin
     for (int v = 0; v < NUM_VENUES; v++) begin
-      conform_now[v] = !backlogged[v] && spare_held[v] == '0 && !(release_take[v] && !pay[v]);
+      conform_now[v] = !late[v] && !(release_take[v] && !pay[v]);
       run_candidate[v] = unreleased[v] && in_run[v] && release_stamp[v] >= run_start[v];
     end
   end
@@ -831,20 +842,19 @@ bind gz_sequencer gz_sequencer_chk #(
     .credit_push_key(credit_leaf_push_key),
     .spare_push_key(spare_leaf_push_key),
     .spare_push(spare_leaf_push),
-    .spare_parked(spare_leaf_parked),
     .credit_valid(u_credit_tree.valid),
     .credit_tokens(u_credit_tree.tokens),
     .credit_tail_key(u_credit_tree.tail_key),
     .credit_pop(u_credit_tree.pop),
     .credit_below(u_credit_tree.below),
-    .credit_clear_time(u_credit_tree.clear_time),
+    .credit_clear_time(u_credit_tree.floor_key),
     .spare_valid(u_spare_tree.valid),
     .spare_tokens(u_spare_tree.tokens),
     .spare_tail_key(u_spare_tree.tail_key),
     .spare_pop(u_spare_tree.pop),
     .credit_root_valid(credit_root_valid),
     .credit_root_venue(credit_root_token.venue),
-    .spare_root_valid(spare_root_valid),
+    .spare_root_valid(spare_root_ready),
     .spare_root_venue(spare_root_token.venue),
     .slot(slot),
     .grant(grant),
