@@ -39,7 +39,9 @@ module gz_seq_leaf
 
     input  logic credit_granted,
     input  logic spare_granted,
-    output logic on_time_waiting
+    output logic on_time_waiting,
+    output logic floor_fresh,
+    output logic floor_open
 );
 
   logic [HELD_W-1:0] spare_held;
@@ -50,6 +52,7 @@ module gz_seq_leaf
   logic spare_room;
   logic late;
   logic late_after;
+  logic backlog_deep;
   token_t token;
   // Only the key of a tail token leaves the leaf
   /* verilator lint_off UNUSEDSIGNAL */
@@ -81,6 +84,13 @@ module gz_seq_leaf
 
   // Hold spare grants while a credit token released on time waits
   assign on_time_waiting = on_time_left != '0;
+
+  // Bound the keys of the tokens still to come, for the trees' floors
+  // Entries land one a cycle, so a leaf that has released every candidate in
+  // its first cycle holds at most one, and after releasing it the next token
+  // comes from an entry that is not yet releasable.
+  assign floor_fresh = !unreleased || (release_take && !backlog_deep);
+  assign floor_open = floor_fresh || release_take;
 
   gz_seq_fifo u_credit_fifo (
       .clk(clk),
@@ -125,6 +135,15 @@ module gz_seq_leaf
       late_after <= 1'b0;
     end else begin
       late_after <= late && unreleased;
+    end
+  end
+
+  // Note a candidate held for a cycle, until no candidate is left
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_deep <= 1'b0;
+    end else begin
+      backlog_deep <= unreleased && (backlog_deep || !release_take);
     end
   end
 

@@ -14,6 +14,7 @@ module gz_seq_node
     input  logic   left_from_push,
     input  logic   left_below,
     input  stamp_t left_floor_key,
+    input  logic   left_floor_open,
     output logic   left_pop,
 
     input  logic   right_valid,
@@ -120,10 +121,15 @@ module gz_seq_node
   // Compare candidates with the sibling floor
   // The floor bounds every key that can reach the sibling from this cycle on,
   // so it also bounds those that arrive after the registered decision acts.
-  // A left key equal to the right floor may pass, because ties go left.
+  // A left key equal to the right floor may pass, because ties go left, and
+  // a right key equal to an open left floor may pass too.
   for (genvar s = 0; s < SOURCES; s++) begin : g_floor
-    assign left_before_floor[s]  = !stamp_before(right_floor_key, left_key[s]);
-    assign right_before_floor[s] = stamp_before(right_key[s], left_floor_key);
+    assign left_before_floor[s] = !stamp_before(right_floor_key, left_key[s]);
+    assign right_before_floor[s] = left_floor_open ? !stamp_before(
+        left_floor_key, right_key[s]
+    ) : stamp_before(
+        right_key[s], left_floor_key
+    );
   end
 
   // Select the results for the next heads

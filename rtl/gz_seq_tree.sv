@@ -18,7 +18,8 @@ module gz_seq_tree
     input  logic   [NUM_VENUES-1:0] leaf_from_tail,
     input  logic   [NUM_VENUES-1:0] leaf_from_push,
     input  logic   [NUM_VENUES-1:0] leaf_wanted,
-    input  logic   [NUM_VENUES-1:0] leaf_pending,
+    input  logic   [NUM_VENUES-1:0] leaf_floor_fresh,
+    input  logic   [NUM_VENUES-1:0] leaf_floor_open,
     output logic   [NUM_VENUES-1:0] leaf_pop,
 
     input  logic   root_pop,
@@ -42,6 +43,12 @@ module gz_seq_tree
   logic   [LAST:2] below;
   stamp_t [LAST:2] floor_key;
   stamp_t [LAST:2] floor_next;
+  // Only a left floor is read open, and the root's right child has no parent
+  // that combines it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [LAST:2] floor_open;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [LAST:2] floor_open_next;
 
   // Attach leaves
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_leaf
@@ -72,6 +79,7 @@ module gz_seq_tree
         .left_from_push(from_push[2*n]),
         .left_below(below[2*n]),
         .left_floor_key(floor_key[2*n]),
+        .left_floor_open(floor_open[2*n]),
         .left_pop(pop[2*n]),
         .right_valid(valid[2*n+1]),
         .right_token(tokens[2*n+1]),
@@ -93,33 +101,58 @@ module gz_seq_tree
   end
 
   // Keep for every position a floor on the keys that can still arrive there
-  // A leaf's next token is keyed no earlier than its candidate's key, or than
-  // the fresh time when it has none. Each node takes the older of its
-  // children's heads and floors a cycle late, which only makes the floor
-  // older, so a lone head never passes a token that can still climb to its
-  // sibling with an older key.
+  // A leaf floors at its candidate's key, or at the fresh time when its next
+  // token can only come from an entry that is not yet releasable. Each node
+  // takes the older of its children's staying heads and floors a cycle late,
+  // which only makes the floor older, so a lone head never passes a token
+  // that can still climb to its sibling with an older key.
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_leaf_floor
-    assign floor_next[NUM_VENUES+v] = leaf_pending[v] ? leaf_push_key[v] : fresh_time;
+    assign floor_next[NUM_VENUES+v] = leaf_floor_fresh[v] ? fresh_time : leaf_push_key[v];
+    assign floor_open_next[NUM_VENUES+v] = leaf_floor_open[v];
   end
 
+  // Mark a floor as open when no token that is not yet in sight can carry its
+  // key, so that a lone head of that key may pass it on either side
+  // A fresh-time floor is open, because an entry of that stamp would have been
+  // released in the next cycle and would now be arriving beside the lone head.
+  // So is the key of a candidate released in that cycle, which every later
+  // token of its leaf exceeds. A held candidate keeps its floor closed.
   for (genvar c = 2; c < NUM_VENUES; c++) begin : g_node_floor
-    stamp_t left_floor;
-    stamp_t right_floor;
+    logic   [1:0] stays;
+    stamp_t [1:0] stay_key;
+    stamp_t [1:0] side_floor;
+    logic   [1:0] side_open;
+    logic         right_older;
+    logic         left_older;
 
-    assign left_floor = (valid[2*c] && stamp_before(
-        tokens[2*c].key, floor_key[2*c]
-    )) ? tokens[2*c].key : floor_key[2*c];
-    assign right_floor = (valid[2*c+1] && stamp_before(
-        tokens[2*c+1].key, floor_key[2*c+1]
-    )) ? tokens[2*c+1].key : floor_key[2*c+1];
-    assign floor_next[c] = stamp_before(right_floor, left_floor) ? right_floor : left_floor;
+    // Take each child's head that stays for the next cycle
+    // A head popped now climbs into this position and is no longer below it,
+    // and the tail then moves up in its place.
+    for (genvar side = 0; side < 2; side++) begin : g_side
+      assign stays[side] = valid[2*c+side] && (!pop[2*c+side] || from_tail[2*c+side]);
+      assign stay_key[side] = from_tail[2*c+side] ? tail_key[2*c+side] : tokens[2*c+side].key;
+      assign side_floor[side] = (stays[side] && !stamp_before(
+          floor_key[2*c+side], stay_key[side]
+      )) ? stay_key[side] : floor_key[2*c+side];
+      assign side_open[side] = floor_open[2*c+side] && !(stays[side] && !stamp_before(
+          floor_key[2*c+side], stay_key[side]
+      ));
+    end
+
+    assign right_older = stamp_before(side_floor[1], side_floor[0]);
+    assign left_older = stamp_before(side_floor[0], side_floor[1]);
+    assign floor_next[c] = right_older ? side_floor[1] : side_floor[0];
+    assign floor_open_next[c] = right_older ? side_open[1] :
+        left_older ? side_open[0] : (side_open[0] && side_open[1]);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      floor_key <= '0;
+      floor_key  <= '0;
+      floor_open <= '0;
     end else begin
-      floor_key <= floor_next;
+      floor_key  <= floor_next;
+      floor_open <= floor_open_next;
     end
   end
 

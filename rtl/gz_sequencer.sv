@@ -58,6 +58,8 @@ module gz_sequencer #(
   logic [NUM_VENUES-1:0] spare_granted;
   logic [NUM_VENUES-1:0] credit_granted;
   logic [NUM_VENUES-1:0] on_time_waiting;
+  logic [NUM_VENUES-1:0] floor_fresh;
+  logic [NUM_VENUES-1:0] floor_open;
   // Spare pushes are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   `pragma diagnostic push
@@ -152,7 +154,9 @@ module gz_sequencer #(
         .spare_push(spare_leaf_push[v]),
         .credit_granted(credit_granted[v]),
         .spare_granted(spare_granted[v]),
-        .on_time_waiting(on_time_waiting[v])
+        .on_time_waiting(on_time_waiting[v]),
+        .floor_fresh(floor_fresh[v]),
+        .floor_open(floor_open[v])
     );
 
     assign spare_granted[v]  = spare_root_pop && (spare_root_token.venue == venue_t'(v));
@@ -173,7 +177,8 @@ module gz_sequencer #(
       .leaf_from_tail(credit_leaf_from_tail),
       .leaf_from_push(credit_leaf_from_push),
       .leaf_wanted(credit_leaf_wanted),
-      .leaf_pending(unreleased),
+      .leaf_floor_fresh(floor_fresh),
+      .leaf_floor_open(floor_open),
       .leaf_pop(credit_leaf_pop),
       .root_pop(credit_root_pop),
       .root_valid(credit_root_valid),
@@ -193,7 +198,8 @@ module gz_sequencer #(
       .leaf_from_tail(spare_leaf_from_tail),
       .leaf_from_push(spare_leaf_from_push),
       .leaf_wanted(spare_leaf_wanted),
-      .leaf_pending(unreleased),
+      .leaf_floor_fresh(floor_fresh),
+      .leaf_floor_open(floor_open),
       .leaf_pop(spare_leaf_pop),
       .root_pop(spare_root_pop),
       .root_valid(spare_root_valid),

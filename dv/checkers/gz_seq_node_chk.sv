@@ -9,6 +9,7 @@ module gz_seq_node_chk
     input token_t left_token,
     input logic   left_below,
     input stamp_t left_floor_key,
+    input logic   left_floor_open,
     input logic   left_pop,
     input logic   left_from_tail,
     input logic   right_valid,
@@ -27,6 +28,7 @@ module gz_seq_node_chk
   logic right_pending;
   logic heads_right_older;
   stamp_t left_floor_q;
+  logic   left_open_q;
   stamp_t right_floor_q;
   logic left_before_floor;
   logic right_before_floor;
@@ -44,13 +46,15 @@ module gz_seq_node_chk
       right_pending <= right_below;
     end
     left_floor_q  <= left_floor_key;
+    left_open_q   <= left_floor_open;
     right_floor_q <= right_floor_key;
   end
 
   // Decide from the current heads alone
   assign heads_right_older = stamp_before(right_token.key, left_token.key);
   assign left_before_floor = !stamp_before(right_floor_q, left_token.key);
-  assign right_before_floor = stamp_before(right_token.key, left_floor_q);
+  assign right_before_floor = left_open_q ? !stamp_before(left_floor_q, right_token.key) :
+      stamp_before(right_token.key, left_floor_q);
   assign left_wins = left_valid &&
       (right_valid ? !heads_right_older : (!right_pending || left_before_floor));
   assign right_wins = right_valid &&
@@ -99,6 +103,7 @@ bind gz_seq_node gz_seq_node_chk u_node_chk (
     .left_token(left_token),
     .left_below(left_below),
     .left_floor_key(left_floor_key),
+    .left_floor_open(left_floor_open),
     .left_pop(left_pop),
     .left_from_tail(left_from_tail),
     .right_valid(right_valid),
