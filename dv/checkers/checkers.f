@@ -9,6 +9,8 @@ dv/checkers/gz_seq_node_chk.sv
 dv/checkers/gz_seq_leaf_chk.sv
 dv/checkers/gz_seq_credit_chk.sv
 dv/checkers/gz_sequencer_chk.sv
+dv/checkers/gz_work_chk.sv
+dv/checkers/gz_work_top_chk.sv
 dv/checkers/gz_quote_table_chk.sv
 dv/checkers/gz_consolidate_nbbo_chk.sv
 dv/checkers/gz_consolidate_montage_chk.sv

@@ -447,19 +447,83 @@ module gz_cover_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       u_sequencer.spare_root_pop && !has_credit[spare_venue]);
 
+  // Spare root held back in a live slot
+  cp_spare_root_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      u_sequencer.u_issue.live_slot && u_sequencer.spare_root_valid && !u_sequencer.spare_root_ready);
+
   cp_sweep_slot : cover property (@(posedge clk) disable iff (!rst_n) u_sequencer.u_issue.sweep_slot);
 
   // Lone-head pass, as flagged by each node checker
+  function automatic logic floor_pass(logic pop, stamp_t key, logic sibling_valid,
+                                      logic sibling_pending, stamp_t sibling_floor);
+    return pop && !sibling_valid && sibling_pending && stamp_before(key, sibling_floor);
+  endfunction
+
   logic [NUM_VENUES-1:1] credit_pass;
   logic [NUM_VENUES-1:1] spare_pass;
+  logic [NUM_VENUES-1:1] credit_floor_pass;
+  logic [NUM_VENUES-1:1] spare_floor_pass;
+  logic [NUM_VENUES-1:1] credit_open_pass;
+  logic [NUM_VENUES-1:1] spare_open_pass;
 
   for (genvar node = 1; node < NUM_VENUES; node++) begin : g_node
     assign credit_pass[node] = u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.lone_pass;
     assign spare_pass[node] = u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.lone_pass;
+
+    // Pass while the sibling has tokens climbing and its floor is later than the head
+    assign credit_floor_pass[node] = floor_pass(
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_pop,
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_token.key,
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.right_valid,
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.right_pending,
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.right_floor_q
+    ) || floor_pass(
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.right_pop,
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.right_token.key,
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_valid,
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_pending,
+        u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_floor_q
+    );
+    assign spare_floor_pass[node] = floor_pass(
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_pop,
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_token.key,
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.right_valid,
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.right_pending,
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.right_floor_q
+    ) || floor_pass(
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.right_pop,
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.right_token.key,
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_valid,
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_pending,
+        u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_floor_q
+    );
+
+    // Right head passing an open left floor equal to its key
+    assign credit_open_pass[node] = u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.right_pop
+        && !u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_valid
+        && u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_pending
+        && u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_open_q
+        && (u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.right_token.key
+            == u_sequencer.u_credit_tree.g_node[node].u_node.u_node_chk.left_floor_q);
+    assign spare_open_pass[node] = u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.right_pop
+        && !u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_valid
+        && u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_pending
+        && u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_open_q
+        && (u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.right_token.key
+            == u_sequencer.u_spare_tree.g_node[node].u_node.u_node_chk.left_floor_q);
   end
 
   cp_lone_head_pass :
   cover property (@(posedge clk) disable iff (!rst_n) (credit_pass != '0) || (spare_pass != '0));
+
+  cp_lone_head_floor_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (credit_floor_pass != '0) || (spare_floor_pass != '0));
+
+  cp_lone_head_open_floor_pass :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      (credit_open_pass != '0) || (spare_open_pass != '0));
 
   // Egress
   // The FIFO counts as full at EGRESS_DEPTH beats held, the most that the

@@ -30,7 +30,7 @@ module gz_sequencer_chk #(
     input gz_pkg::stamp_t [2*NUM_VENUES-1:1] credit_tail_key,
     input logic [2*NUM_VENUES-1:1] credit_pop,
     input logic [2*NUM_VENUES-1:2] credit_below,
-    input gz_pkg::stamp_t [2*NUM_VENUES-1:2] credit_clear_time,
+    input gz_pkg::stamp_t [2*NUM_VENUES-1:2] credit_floor_key,
     input logic [2*NUM_VENUES-1:1] spare_valid,
     input gz_pkg::token_t [2*NUM_VENUES-1:1] spare_tokens,
     input gz_pkg::stamp_t [2*NUM_VENUES-1:1] spare_tail_key,
@@ -39,6 +39,7 @@ module gz_sequencer_chk #(
     // Roots and grant
     input logic credit_root_valid,
     input gz_pkg::venue_t credit_root_venue,
+    input logic spare_head_valid,
     input logic spare_root_valid,
     input gz_pkg::venue_t spare_root_venue,
     input logic slot,
@@ -140,8 +141,9 @@ module gz_sequencer_chk #(
   a_spare_when_no_credit :
   assert property (@(posedge clk) disable iff (!rst_n) grant && !credit_root_valid |-> grant_venue == spare_root_venue);
 
-  a_work_conserving :
-  assert property (@(posedge clk) disable iff (!rst_n) live_slot && (credit_root_valid || spare_root_valid) |-> grant);
+  a_root_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) live_slot && (credit_root_valid || spare_root_valid) |-> grant)
+  else $error("a live slot passed a root token that could be granted");
 
   a_head_follows_pop :
   assert property (@(posedge clk) disable iff (!rst_n) grant |=> head_valid && head_venue == $past(
@@ -357,9 +359,10 @@ module gz_sequencer_chk #(
 
   // Keying rule
   // A backlogged venue takes the later of the stamp and the delayed time,
-  // every other venue its stamp. A venue is backlogged with entries on its
-  // overflow path or spare tokens held, and stays so while an entry that was
-  // releasable in a backlogged cycle waits.
+  // every other venue its stamp. The ingress flags a venue with entries on its
+  // overflow path or a refilled candidate. The venue is also backlogged while it
+  // holds spare tokens, and in the cycle after a backlogged cycle in which it
+  // had an entry to release.
   logic [NUM_VENUES-1:0][7:0] spare_held;
   logic [NUM_VENUES-1:0] late;
   logic [NUM_VENUES-1:0] late_after;
@@ -441,13 +444,75 @@ module gz_sequencer_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) token_count)
   else $error("the tokens of a venue differ from its released entries");
 
+  // Mark each credit token late or on time as its leaf keyed it
+  logic [LAST:1] late_head;
+  logic [LAST:1] late_tail;
+  logic [LAST:1] late_push;
+  logic [NUM_VENUES-1:0] late_waiting;
+  logic [NUM_VENUES-1:0] on_time_waiting;
+
+  always_comb begin
+    for (int n = 1; n < NUM_VENUES; n++) begin
+      late_push[n] = credit_pop[2*n+1] ? late_head[2*n+1] : late_head[2*n];
+    end
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      late_push[NUM_VENUES+v] = late[v];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int n = 1; n <= LAST; n++) begin
+      if (credit_pop[n] && credit_fifo[n].count == 2'd2) begin
+        late_head[n] <= late_tail[n];
+      end else if (credit_push[n] && (credit_fifo[n].count == 2'd0 || credit_pop[n])) begin
+        late_head[n] <= late_push[n];
+      end
+      if (credit_push[n] && credit_fifo[n].count != 2'd0 && !credit_pop[n]) begin
+        late_tail[n] <= late_push[n];
+      end
+    end
+  end
+
+  // Find the venues with late or on-time credit tokens in the credit tree
+  always_comb begin
+    late_waiting = '0;
+    on_time_waiting = '0;
+    for (int n = 1; n <= LAST; n++) begin
+      if (credit_fifo[n].count != '0) begin
+        if (late_head[n]) begin
+          late_waiting[credit_fifo[n].head.venue] = 1'b1;
+        end else begin
+          on_time_waiting[credit_fifo[n].head.venue] = 1'b1;
+        end
+      end
+      if (credit_fifo[n].count == 2'd2) begin
+        if (late_tail[n]) begin
+          late_waiting[credit_fifo[n].tail.venue] = 1'b1;
+        end else begin
+          on_time_waiting[credit_fifo[n].tail.venue] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Spare root hold
+  a_spare_root_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) grant && !credit_root_valid |->
+      !on_time_waiting[grant_venue])
+  else $error("a spare grant went to a venue with an on-time credit token in the credit tree");
+
+  a_spare_root_refusal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spare_root_valid == (spare_head_valid && !on_time_waiting[spare_root_venue]))
+  else $error("the spare root is refused other than for an on-time credit token of its venue");
+
   // Merge invariants of the credit tree, for tokens of conforming venues
   // They hold while time advances in every cycle.
   logic keys_past;
   logic fifo_order;
   logic above_below;
-  logic clear_past;
-  logic clear_order;
+  logic floor_past;
+  logic floor_order;
   logic quiet_empty;
   logic after_grant;
   logic grant_seen;
@@ -497,18 +562,18 @@ module gz_sequencer_chk #(
   end
 
   always_comb begin
-    clear_past = 1'b1;
-    clear_order = 1'b1;
+    floor_past = 1'b1;
+    floor_order = 1'b1;
     quiet_empty = 1'b1;
     for (int c = 2; c <= LAST; c++) begin
-      clear_past &= credit_clear_time[c] <= fresh_ref;
+      floor_past &= credit_floor_key[c] <= fresh_ref;
       for (int m = c; m <= LAST; m++) begin
         if (in_subtree(m, c)) begin
           if (m != c && credit_fifo[m].count != '0 && conforming[credit_fifo[m].head.venue]) begin
-            clear_order &= credit_fifo[m].head.key >= credit_clear_time[c];
+            floor_order &= credit_fifo[m].head.key >= credit_floor_key[c];
           end
           if (m != c && credit_fifo[m].count == 2'd2 && conforming[credit_fifo[m].tail.venue]) begin
-            clear_order &= credit_fifo[m].tail.key >= credit_clear_time[c];
+            floor_order &= credit_fifo[m].tail.key >= credit_floor_key[c];
           end
           if (m != c && !credit_below_q[c]) begin
             quiet_empty &= credit_fifo[m].count == '0;
@@ -517,7 +582,7 @@ module gz_sequencer_chk #(
       end
       for (int v = 0; v < NUM_VENUES; v++) begin
         if (in_subtree(NUM_VENUES + v, c) && unreleased[v] && conforming[v]) begin
-          clear_order &= release_stamp[v] >= credit_clear_time[c];
+          floor_order &= release_stamp[v] >= credit_floor_key[c];
           if (!credit_below_q[c] && (c < NUM_VENUES || credit_fifo[c].count == '0)) begin
             quiet_empty &= release_stamp[v] >= release_ref;
           end
@@ -569,13 +634,13 @@ module gz_sequencer_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> above_below)
   else $error("a token left a subtree ahead of an older conforming token");
 
-  a_clear_past :
-  assert property (@(posedge clk) disable iff (!rst_n) clear_past)
-  else $error("a clear time lies ahead of the fresh time");
+  a_floor_past :
+  assert property (@(posedge clk) disable iff (!rst_n) floor_past)
+  else $error("a floor lies ahead of the fresh time");
 
-  a_clear_order :
-  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> clear_order)
-  else $error("a conforming token is keyed before its subtree's clear time");
+  a_floor_order :
+  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> floor_order)
+  else $error("a conforming token below a tree position is keyed before its floor");
 
   a_quiet_empty :
   assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> quiet_empty)
@@ -586,8 +651,9 @@ module gz_sequencer_chk #(
   else $error("a conforming token is older than the last conforming grant");
 
   // Conforming runs as the sequencer sees them: a venue conforms in a cycle
-  // when it is not backlogged, holds no spare token and releases no spare
-  // token. An entry belongs to the run when it was accepted after the run began.
+  // when it is not backlogged, has no late credit token in the credit tree and
+  // releases no spare token. An entry belongs to the run when it was accepted
+  // after the run began.
   logic [NUM_VENUES-1:0] conform_now;
   logic [NUM_VENUES-1:0] in_run;
   stamp_t [NUM_VENUES-1:0] run_start;
@@ -595,7 +661,7 @@ module gz_sequencer_chk #(
 
   always_comb begin
     for (int v = 0; v < NUM_VENUES; v++) begin
-      conform_now[v] = !late[v] && !(release_take[v] && !pay[v]);
+      conform_now[v] = !late[v] && !late_waiting[v] && !(release_take[v] && !pay[v]);
       run_candidate[v] = unreleased[v] && in_run[v] && release_stamp[v] >= run_start[v];
     end
   end
@@ -644,9 +710,9 @@ module gz_sequencer_chk #(
   end
 
   // Every tagged token is watched at once: the tokens ahead of it on its path
-  // are no later, and so are the clear times above it
+  // are no later, and so are the floors above it
   logic tagged_ahead;
-  logic tagged_clear;
+  logic tagged_floor;
   logic run_path;
   logic grant_first;
   logic in_own_subtree;
@@ -654,7 +720,7 @@ module gz_sequencer_chk #(
   always_comb begin
     token_t watched;
     tagged_ahead = 1'b1;
-    tagged_clear = 1'b1;
+    tagged_floor = 1'b1;
     for (int n = 1; n <= LAST; n++) begin
       for (int s = 0; s < 2; s++) begin
         if (credit_fifo[n].count > 2'(s) && (s == 0 ? tag_head[n] : tag_tail[n])) begin
@@ -667,7 +733,7 @@ module gz_sequencer_chk #(
               tagged_ahead &= credit_fifo[a].count == '0 || token_le(credit_fifo[a].head, watched);
               tagged_ahead &= credit_fifo[a].count != 2'd2 || token_le(credit_fifo[a].tail, watched);
               if (a >= 2) begin
-                tagged_clear &= credit_clear_time[a] <= watched.key;
+                tagged_floor &= credit_floor_key[a] <= watched.key;
               end
             end
           end
@@ -676,7 +742,7 @@ module gz_sequencer_chk #(
     end
   end
 
-  // A run candidate is no earlier than every token and clear time on its path,
+  // A run candidate is no earlier than every token and floor on its path,
   // and later than every token its venue released within the run
   always_comb begin
     token_t candidate;
@@ -697,7 +763,7 @@ module gz_sequencer_chk #(
             run_path &= credit_fifo[n].count == '0 || token_le(credit_fifo[n].head, candidate);
             run_path &= credit_fifo[n].count != 2'd2 || token_le(credit_fifo[n].tail, candidate);
             if (n >= 2) begin
-              run_path &= credit_clear_time[n] <= candidate.key;
+              run_path &= credit_floor_key[n] <= candidate.key;
             end
           end
         end
@@ -731,13 +797,13 @@ module gz_sequencer_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> tagged_ahead)
   else $error("a token ahead of a run token is later than it");
 
-  a_tagged_clear :
-  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> tagged_clear)
-  else $error("a clear time above a run token is later than its key");
+  a_tagged_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> tagged_floor)
+  else $error("a floor above a run token is later than its key");
 
   a_run_path :
   assert property (@(posedge clk) disable iff (!rst_n) time_strict |-> run_path)
-  else $error("a run candidate is older than a token or clear time on its path");
+  else $error("a run candidate is older than a token or floor on its path");
 
   a_grant_first :
   assert property (@(posedge clk) disable iff (!rst_n) time_strict && grant && credit_root_valid |-> grant_first)
@@ -847,13 +913,14 @@ bind gz_sequencer gz_sequencer_chk #(
     .credit_tail_key(u_credit_tree.tail_key),
     .credit_pop(u_credit_tree.pop),
     .credit_below(u_credit_tree.below),
-    .credit_clear_time(u_credit_tree.floor_key),
+    .credit_floor_key(u_credit_tree.floor_key),
     .spare_valid(u_spare_tree.valid),
     .spare_tokens(u_spare_tree.tokens),
     .spare_tail_key(u_spare_tree.tail_key),
     .spare_pop(u_spare_tree.pop),
     .credit_root_valid(credit_root_valid),
     .credit_root_venue(credit_root_token.venue),
+    .spare_head_valid(spare_root_valid),
     .spare_root_valid(spare_root_ready),
     .spare_root_venue(spare_root_token.venue),
     .slot(slot),

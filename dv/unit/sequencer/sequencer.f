@@ -16,4 +16,5 @@ dv/checkers/gz_seq_node_chk.sv
 dv/checkers/gz_seq_leaf_chk.sv
 dv/checkers/gz_seq_credit_chk.sv
 dv/checkers/gz_sequencer_chk.sv
+dv/checkers/gz_work_chk.sv
 dv/unit/sequencer/tb_gz_sequencer.sv

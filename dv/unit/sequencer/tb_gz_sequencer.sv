@@ -16,6 +16,7 @@ module tb_gz_sequencer;
   localparam int REFILL_DELAY = 2;
   localparam int POOL_LANDING = 6;
   localparam int RETURN_DELAY = 12;
+  localparam int GRANT_LATENCY = RELEASE_DELAY + 1 + LEVELS;
   localparam longint NEVER = 64'h7fff_ffff_ffff_ffff;
 
   // Traffic kinds
@@ -48,6 +49,7 @@ module tb_gz_sequencer;
   typedef struct {
     int venue;
     longint key;
+    bit late;
     bit conforming;
     longint others;
     logic [VENUES-1:0] lapsed;
@@ -82,6 +84,34 @@ module tb_gz_sequencer;
   for (genvar g = 0; g < VENUES; g++) begin : g_peek
     assign peek_balance[g] = int'(dut.g_venue[g].u_credit.balance);
     assign peek_spare[g] = int'(dut.g_venue[g].u_leaf.spare_held);
+  end
+
+  // Lone-head pass at the root of the credit tree, as its node checker flags it
+  logic root_lone_pass;
+
+  assign root_lone_pass = dut.u_credit_tree.g_node[1].u_node.u_node_chk.lone_pass;
+
+  // Work conservation checker, fed with the entries this model stores
+  // A test whose ingress model lands pool entries by hand turns the rule off.
+  logic [VENUES-1:0] stored_now;
+  bit work_judged;
+
+  gz_work_chk #(
+      .NUM_VENUES(VENUES),
+      .TREE_LEVELS(LEVELS),
+      .STORE_DELAY(0)
+  ) u_work_chk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .enable(work_judged),
+      .stored(stored_now),
+      .live_slot(dut.slot && !walk_bus.sweep_take),
+      .grant(queue_bus.pop_valid),
+      .grant_venue(queue_bus.pop_venue)
+  );
+
+  always @(posedge clk) begin
+    stored_now <= '0;
   end
 
   // Ingress model state
@@ -133,6 +163,8 @@ module tb_gz_sequencer;
 
   // Specification view: conformance, tokens and covered entries
   bit spec_conform[VENUES];
+  bit spec_late[VENUES];
+  bit late_after_view[VENUES];
   longint last_lapse[VENUES];
   credit_token_t credit_view[VENUES][$];
   int spare_view[VENUES];
@@ -144,6 +176,9 @@ module tb_gz_sequencer;
   int switch_waiting;
   int spare_pop_covered;
   int late_release_seen;
+  int spare_hold_seen;
+  int root_pass_seen;
+  int spare_releases;
 
   // Measurements
   longint worst_latency[VENUES];
@@ -152,7 +187,11 @@ module tb_gz_sequencer;
   longint live_grants[VENUES];
   longint sweep_ops;
   longint live_slots_idle;
-  longint live_slots_waiting;
+  longint live_slots_overdue;
+  longint test_overdue;
+  longint test_idle_age;
+  longint grant_wait_min[VENUES];
+  longint grant_wait_max[VENUES];
   int min_balance[VENUES];
 
   string unit_test;
@@ -268,6 +307,12 @@ module tb_gz_sequencer;
     item.covered = 1'b0;
     next_id[v]++;
     stored[v].push_back(item);
+
+    // Show the store to the work conservation checker, which takes one a cycle
+    if (stored_now[v]) begin
+      fail($sformatf("venue %0d stored two entries in one cycle", v));
+    end
+    stored_now[v] = 1'b1;
   endfunction
 
   function automatic void arrive(int v);
@@ -320,21 +365,23 @@ module tb_gz_sequencer;
       end
       switch_waiting += int'(waiting);
       spare_view[v]++;
+      spare_releases++;
       return;
     end
 
-    // Note a conforming release while a venue that conforms again still
-    // stores entries accepted before it did
+    // Note a conforming release while another venue is no longer backlogged
+    // but still has late credit tokens in the tree
     late_waiting = 1'b0;
     for (int x = 0; x < VENUES; x++) begin
-      if (x != v && spec_conform[x] && stored[x].size() != 0 && stored[x][stored[x].size()-1].accepted <= last_lapse[x]) begin
-        late_waiting = 1'b1;
+      for (int i = 0; x != v && !spec_late[x] && i < credit_view[x].size(); i++) begin
+        late_waiting |= credit_view[x][i].late;
       end
     end
     late_release_seen += int'(late_waiting && spec_conform[v]);
 
     token.venue = v;
     token.key = stamp;
+    token.late = spec_late[v];
     token.conforming = spec_conform[v];
     token.others = 0;
     token.lapsed = lapsed_now;
@@ -352,6 +399,7 @@ module tb_gz_sequencer;
     credit = dut.credit_root_valid;
     granted.venue = u;
     granted.key = 0;
+    granted.late = 1'b0;
     granted.conforming = 1'b0;
     granted.others = 0;
     granted.lapsed = '0;
@@ -374,6 +422,15 @@ module tb_gz_sequencer;
       spare_view[u]--;
       if (stored[u].size() != 0 && stored[u][0].covered) begin
         spare_pop_covered++;
+      end
+
+      // Check the spare root hold
+      for (int i = 0; i < credit_view[u].size(); i++) begin
+        if (!credit_view[u][i].late) begin
+          fail($sformatf("spare grant of venue %0d while its on-time credit token keyed %0d waits", u,
+                         credit_view[u][i].key));
+          break;
+        end
       end
     end
 
@@ -475,7 +532,6 @@ module tb_gz_sequencer;
     bit sweep_expected;
     int returned_now;
     int nonconforming;
-    longint oldest_release;
     logic [VENUES-1:0] lapsed_now;
 
     head_pending <= 1'b0;
@@ -551,10 +607,19 @@ module tb_gz_sequencer;
       end
     end
 
-    // Find the venues that conform in this cycle
+    // Find the venues that are backlogged and those that conform in this cycle
+    // A refilled entry counts until its issue, which is wider than the
+    // specification's refilled entry waiting for release, so this view can
+    // only find fewer venues conforming than the design does.
     for (int v = 0; v < VENUES; v++) begin
-      spec_conform[v] = !holds_pool_entry(v) && spare_view[v] == 0 &&
-          !(take[v] && ref_balance[v] < SHARE_UNIT);
+      bit late_waiting;
+      late_waiting = 1'b0;
+      for (int i = 0; i < credit_view[v].size(); i++) begin
+        late_waiting |= credit_view[v][i].late;
+      end
+      spec_late[v] = holds_pool_entry(v) || spare_view[v] != 0 || late_after_view[v];
+      late_after_view[v] = spec_late[v] && is_unreleased(v, cycle);
+      spec_conform[v] = !spec_late[v] && !late_waiting && !(take[v] && ref_balance[v] < SHARE_UNIT);
       lapsed_now[v] = !spec_conform[v];
       if (!spec_conform[v]) begin
         last_lapse[v] = cycle;
@@ -598,12 +663,6 @@ module tb_gz_sequencer;
     for (int v = 0; v < VENUES; v++) begin
       nonconforming += int'(!ref_conforming[v]);
     end
-    oldest_release = NEVER;
-    for (int v = 0; v < VENUES; v++) begin
-      if (release_cycle[v].size() != 0 && release_cycle[v][0] < oldest_release) begin
-        oldest_release = release_cycle[v][0];
-      end
-    end
     if (pop) begin
       if (released[pop_venue] == 0) begin
         fail($sformatf("venue %0d popped without a released token", pop_venue));
@@ -615,6 +674,12 @@ module tb_gz_sequencer;
         released[pop_venue]--;
         void'(release_cycle[pop_venue].pop_front());
         waited = other_grants - snapshot[pop_venue].pop_front();
+        if (cycle - item.accepted < grant_wait_min[pop_venue]) begin
+          grant_wait_min[pop_venue] = cycle - item.accepted;
+        end
+        if (cycle - item.accepted > grant_wait_max[pop_venue]) begin
+          grant_wait_max[pop_venue] = cycle - item.accepted;
+        end
         if (ref_conforming[pop_venue]) begin
           if (waited > worst_isolation) begin
             worst_isolation = waited;
@@ -634,13 +699,29 @@ module tb_gz_sequencer;
       end
     end else if (slot && !sweep_expected) begin
       live_slots_idle++;
-      if (oldest_release != NEVER) begin
-        live_slots_waiting++;
+      for (int v = 0; v < VENUES; v++) begin
+        if (stored[v].size() != 0 && cycle - stored[v][0].accepted > test_idle_age) begin
+          test_idle_age = cycle - stored[v][0].accepted;
+        end
       end
-      if (dut.credit_root_valid || dut.spare_root_valid) begin
-        fail("live slot idle while a tree root holds a token");
+      for (int v = 0; v < VENUES; v++) begin
+        if (stored[v].size() != 0 && cycle - stored[v][0].accepted >= GRANT_LATENCY) begin
+          live_slots_overdue++;
+          test_overdue++;
+          if (work_judged) begin
+            fail($sformatf("live slot idle while venue %0d stores an entry accepted in cycle %0d", v,
+                           stored[v][0].accepted));
+          end
+          break;
+        end
       end
     end
+
+    // Note a spare root held back for an on-time credit token, and root lone-head passes
+    if (slot && !sweep_expected && dut.spare_root_valid && !dut.spare_root_ready) begin
+      spare_hold_seen++;
+    end
+    root_pass_seen += int'(root_lone_pass);
 
     // Land pool entries as reserved space opens
     for (int v = 0; v < VENUES; v++) begin
@@ -796,11 +877,16 @@ module tb_gz_sequencer;
       ref_conforming[v] = 1'b1;
       worst_latency[v] = 0;
       live_grants[v] = 0;
+      grant_wait_min[v] = NEVER;
+      grant_wait_max[v] = 0;
+      late_after_view[v] = 1'b0;
+      spec_late[v] = 1'b0;
       min_balance[v] = 1 << 30;
     end
     expected.delete();
     return_due.delete();
     auto_refill = 1'b1;
+    work_judged = 1'b1;
     conforming_spare_free = 1'b0;
     traffic_on = 1'b0;
     init_active = 1'b1;
@@ -822,11 +908,14 @@ module tb_gz_sequencer;
     switch_waiting = 0;
     spare_pop_covered = 0;
     late_release_seen = 0;
+    spare_hold_seen = 0;
+    root_pass_seen = 0;
+    spare_releases = 0;
     worst_isolation = 0;
     slots_seen = 0;
     sweep_ops = 0;
     live_slots_idle = 0;
-    live_slots_waiting = 0;
+    live_slots_overdue = 0;
     repeat (reset_cycles) @(posedge clk);
     rst_n <= 1'b1;
   endtask
@@ -877,6 +966,10 @@ module tb_gz_sequencer;
   endtask
 
   task automatic finish_test(string name);
+    $display("  live slots idle while an entry accepted %0d or more cycles earlier waited: %0d%s (oldest entry at an idle live slot accepted %0d cycles earlier)",
+             GRANT_LATENCY, test_overdue, work_judged ? "" : ", not judged", test_idle_age);
+    test_overdue = 0;
+    test_idle_age = 0;
     if (test_errors == 0) begin
       passed++;
       $display("PASS %s", name);
@@ -981,7 +1074,11 @@ module tb_gz_sequencer;
     config_bus.active.credit_max[0] = 5'd1;
     reset_all(40, 2);
     wait_init();
+
+    // Land the pool entries by hand, at cycles that the ingress would not
+    // give them, so idle live slots are counted but not judged
     auto_refill = 1'b0;
+    work_judged = 1'b0;
     base = cycle;
     while (cycle < base + 96) begin
       @(negedge clk);
@@ -992,9 +1089,9 @@ module tb_gz_sequencer;
       @(negedge clk);
     end
     accept(0, longint'(time_ns) - 88, base + 100, 1'b1);
-    accept(0, longint'(time_ns) - 87, base + 200, 1'b1);
     accept(1, longint'(time_ns), cycle + longint'(RELEASE_DELAY), 1'b0);
     @(negedge clk);
+    accept(0, longint'(time_ns) - 88, base + 200, 1'b1);
     accept(8, longint'(time_ns), cycle + longint'(RELEASE_DELAY), 1'b0);
     venue1_issue = -1;
     venue8_issue = -1;
@@ -1096,8 +1193,8 @@ module tb_gz_sequencer;
     end
     $display("  worst extra latency %0d cycles (venue %0d, target 48), worst isolation count %0d (bound %0d)",
              extra, extra_venue, worst_isolation, (LEVELS + 2) + (2 * LEVELS + 1));
-    $display("  idle live slots %0d, of which %0d while a released token was still climbing",
-             live_slots_idle, live_slots_waiting);
+    $display("  idle live slots %0d, of which %0d while an entry accepted %0d or more cycles earlier waited",
+             live_slots_idle, live_slots_overdue, GRANT_LATENCY);
     $display("  venue 0 took %0d of %0d slots (%0d.%01d%%, target 59%%), dropped %0d", live_grants[0],
              slots_seen, live_grants[0] * 100 / slots_seen, (live_grants[0] * 1000 / slots_seen) % 10,
              dropped[0]);
@@ -1135,18 +1232,21 @@ module tb_gz_sequencer;
   endtask
 
   // A conforming venue runs out of credit while its credit token waits
-  // Venue 0 streams credit tokens with a short gap, so that the root holds
-  // venue 8's token until venue 0's next token arrives. Venue 9 spends its one
-  // credit on the entry after venue 8's and releases a spare token for the
-  // next, which climbs the spare tree while the credit root stands empty.
+  // Venue 0 streams credit tokens with a short gap near venue 8's entry, so
+  // the credit tree stays busy. Venue 9 spends its one credit on the entry
+  // after venue 8's and releases a spare token for the next, which climbs the
+  // spare tree while the credit token still waits, and the spare root must
+  // hold it until that credit token has been granted.
   task automatic test_spare_after_conforming();
     longint base;
     int reached;
     int early;
+    int held;
     $display(
         "test spare_after_conforming: venue 9 turns to spare tokens while its credit token waits");
     reached = 0;
     early   = 0;
+    held    = 0;
     for (int gap = 1; gap <= 4; gap++) begin
       for (int lead = 0; lead <= 2; lead++) begin
         set_config(0, 8);
@@ -1174,28 +1274,36 @@ module tb_gz_sequencer;
         drain(500);
         reached += int'(switch_waiting != 0);
         early += spare_pop_covered;
+        held += spare_hold_seen;
         $display(
-            "  gap %0d lead %0d: spare releases beside a waiting conforming token %0d, covered entries issued by a spare grant %0d",
-            gap, lead, switch_waiting, spare_pop_covered);
+            "  gap %0d lead %0d: spare releases beside a waiting conforming token %0d, live slots with the spare root held %0d, covered entries issued by a spare grant %0d",
+            gap, lead, switch_waiting, spare_hold_seen, spare_pop_covered);
       end
     end
     if (reached == 0) begin
       fail("no venue released a spare token while its conforming credit token waited");
     end
+    if (held == 0) begin
+      fail("the spare root was never held for an on-time credit token");
+    end
+    if (early != 0) begin
+      fail($sformatf("%0d covered entries were issued by spare grants", early));
+    end
     finish_test("spare_after_conforming");
   endtask
 
-  // A venue conforms again with entries of its backlog still stored
+  // A venue leaves its backlog with late credit tokens still in the tree
   // Venue 1 has one entry on its overflow path, landing in cycle 8, and then
   // direct entries, while the older tokens of venues 8 to 15 hold the root.
-  // Venue 1 conforms again once its pool entry is issued, and venue 2 then
-  // releases a fresh conforming token, which must not wait for more than the
-  // bound of tokens that venue 1 released before it conformed again.
+  // Venue 1 is no longer backlogged once its pool entry is issued and its
+  // entries are released, but it does not conform while its late credit
+  // tokens wait. Venue 2 then releases a fresh conforming token, which must
+  // wait for no more than the bound that counts venue 1 as not conforming.
   task automatic test_conforming_again();
     longint base;
     int reached;
     $display(
-        "test conforming_again: venue 1 conforms again with tokens of its backlog in the tree");
+        "test conforming_again: venue 1 leaves its backlog with late credit tokens in the tree");
     reached = 0;
     for (int direct = 7; direct <= 10; direct++) begin
       for (int fresh = 22; fresh <= 34; fresh += 3) begin
@@ -1223,19 +1331,149 @@ module tb_gz_sequencer;
         drain(500);
         reached += int'(late_release_seen != 0);
         $display(
-            "  %0d direct entries, fresh entry at %0d: releases beside a venue conforming again %0d, worst count %0d (N = %0d)",
+            "  %0d direct entries, fresh entry at %0d: releases beside late credit tokens of a venue no longer backlogged %0d, worst count %0d (N = %0d)",
             direct, fresh, late_release_seen, spec_worst_isolation, spec_worst_lapsed);
       end
     end
     if (reached == 0) begin
-      fail("no conforming token was released while a venue that conforms again held older entries");
+      fail("no conforming token was released while a venue no longer backlogged had late credit tokens waiting");
     end
     finish_test("conforming_again");
+  endtask
+
+  // One venue alone, far past its credit
+  // Venue 4 sends 25 entries on consecutive cycles and turns from credit to
+  // spare tokens and back. Each entry must be granted exactly the grant
+  // latency after its acceptance, so the grants come on 25 consecutive cycles.
+  task automatic test_one_venue_burst();
+    longint base;
+    $display("test one_venue_burst: venue 4 alone sends 25 entries on consecutive cycles");
+    set_config(14, 8);
+    reset_all(40, 2);
+    wait_init();
+    base = cycle + 4;
+    for (int c = 0; c < 25; c++) begin
+      plan[4].push_back(base + longint'(c));
+    end
+    traffic[4] = TRAFFIC_PLAN;
+    traffic_on = 1'b1;
+    run_cycles(60);
+    drain(500);
+    $display("  venue 4: %0d grants, %0d spare tokens, %0d to %0d cycles from acceptance to grant (expected %0d)",
+             live_grants[4], spare_releases, grant_wait_min[4], grant_wait_max[4], GRANT_LATENCY);
+    if (live_grants[4] != 25) begin
+      fail($sformatf("venue 4 was granted %0d of its 25 entries", live_grants[4]));
+    end
+    if (spare_releases == 0) begin
+      fail("venue 4 never ran out of credit");
+    end
+    if (grant_wait_min[4] != GRANT_LATENCY || grant_wait_max[4] != GRANT_LATENCY) begin
+      fail("an entry of venue 4 was not granted exactly the grant latency after its acceptance");
+    end
+    finish_test("one_venue_burst");
+  endtask
+
+  // Bursts above the shares
+  // Venues 0 to 7 each send 10 entries on consecutive cycles every 100 cycles,
+  // at a random phase of their own, 0.8 entries a cycle in all.
+  task automatic test_eight_bursts(int cycles);
+    longint base;
+    longint total;
+    longint worst;
+    int lost;
+    $display("test eight_bursts: venues 0 to 7 send bursts of 10 every 100 cycles for %0d cycles", cycles);
+    set_config(14, 8);
+    reset_all(40, 2);
+    wait_init();
+    base = cycle + 4;
+    for (int v = 0; v < 8; v++) begin
+      longint phase;
+      phase = longint'(rand_below(100));
+      for (longint start = base + phase; start + 10 <= base + longint'(cycles); start += 100) begin
+        for (int c = 0; c < 10; c++) begin
+          plan[v].push_back(start + longint'(c));
+        end
+      end
+      traffic[v] = TRAFFIC_PLAN;
+    end
+    traffic_on = 1'b1;
+    run_cycles(cycles + 20);
+    drain(2000);
+
+    // Report and judge
+    total = 0;
+    worst = 0;
+    lost = 0;
+    for (int v = 0; v < 8; v++) begin
+      total += live_grants[v];
+      lost += dropped[v];
+      if (grant_wait_max[v] > worst) begin
+        worst = grant_wait_max[v];
+      end
+    end
+    $display("  %0d grants, %0d spare tokens, %0d dropped, longest wait for a grant %0d cycles, %0d idle live slots",
+             total, spare_releases, lost, worst, live_slots_idle);
+    if (lost != 0) begin
+      fail($sformatf("%0d entries were dropped", lost));
+    end
+    if (spare_releases == 0) begin
+      fail("no venue ran out of credit");
+    end
+    finish_test("eight_bursts");
+  endtask
+
+  // A lone head passes a busy sibling by its floor
+  // Venue 0 streams credit tokens on the left of the root with a gap, and
+  // venue 8 sends one entry into the gap from the right. While venue 8's
+  // token stands alone at the root, venue 0's later tokens still climb on the
+  // left, and their floor lets venue 8's token pass. Every entry must be
+  // granted exactly the grant latency after its acceptance.
+  task automatic test_lone_head_floor();
+    longint base;
+    int passed_root;
+    $display("test lone_head_floor: venue 8 sends one entry into a gap of venue 0's stream");
+    passed_root = 0;
+    for (int gap = 1; gap <= 4; gap++) begin
+      set_config(0, 8);
+      config_bus.active.share[0] = SHARE_W'(200);
+      config_bus.active.share[8] = SHARE_W'(14);
+      reset_all(40, 2);
+      wait_init();
+      base = cycle + 4;
+      for (int c = 0; c < 24; c++) begin
+        if (c < 10 || c >= 10 + gap) begin
+          plan[0].push_back(base + longint'(c));
+        end
+      end
+      plan[8].push_back(base + 10);
+      traffic[0] = TRAFFIC_PLAN;
+      traffic[8] = TRAFFIC_PLAN;
+      traffic_on = 1'b1;
+      run_cycles(60);
+      drain(500);
+      passed_root += root_pass_seen;
+      $display("  gap %0d: venue 8 granted %0d cycles after acceptance, venue 0 after %0d to %0d, lone-head passes at the root %0d",
+               gap, grant_wait_max[8], grant_wait_min[0], grant_wait_max[0], root_pass_seen);
+      if (live_grants[8] != 1 || grant_wait_max[8] != GRANT_LATENCY) begin
+        fail($sformatf("with a gap of %0d, venue 8 was not granted %0d cycles after its acceptance", gap,
+                       GRANT_LATENCY));
+      end
+      if (grant_wait_min[0] != GRANT_LATENCY || grant_wait_max[0] != GRANT_LATENCY) begin
+        fail($sformatf("with a gap of %0d, an entry of venue 0 was not granted %0d cycles after its acceptance",
+                       gap, GRANT_LATENCY));
+      end
+    end
+    if (passed_root == 0) begin
+      fail("venue 8's token never passed alone at the root while venue 0's tokens climbed");
+    end
+    finish_test("lone_head_floor");
   endtask
 
   initial begin
     errors = 0;
     test_errors = 0;
+    test_overdue = 0;
+    test_idle_age = 0;
     passed = 0;
     failed = 0;
     rst_n = 1'b0;
@@ -1251,6 +1489,9 @@ module tb_gz_sequencer;
       case (unit_test)
         "spare_after_conforming": test_spare_after_conforming();
         "conforming_again": test_conforming_again();
+        "one_venue_burst": test_one_venue_burst();
+        "eight_bursts": test_eight_bursts(10000);
+        "lone_head_floor": test_lone_head_floor();
         default: fail($sformatf("unknown unit test %s", unit_test));
       endcase
       if (passed + failed == 0) begin
