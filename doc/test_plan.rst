@@ -152,6 +152,87 @@ A lost cycle in steady state is a design fault. The testbench counts rejected
 and dropped records as waiting, so the split between idle and lost is exact
 only in runs where every record is stored, as in the throughput tests.
 
+Work conservation
+~~~~~~~~~~~~~~~~~
+
+The work conservation tests are judged at the ports alone. Every update they
+send changes the result of its symbol, so every stored update leaves as exactly
+one beat. Egress TREADY stays high and no sweep runs. The testbench counts the
+cycles in which no beat left while an update accepted at least the
+acceptance-to-egress latency earlier had not yet left. That update was stored
+and not yet granted in the slot whose op would have reached egress in that
+cycle, so the slot was left idle, and a single such cycle fails the test. You
+give the latency of the Latency and throughput section of the specification as
+``+WORK_LATENCY=n``. A cycle is judged only when TREADY has been high for that
+latency and egress has run empty since TREADY last rose, because until then
+the issue stage can be waiting for egress credits. A sweep beat fails the
+measurement, because a suppressed sweep op also leaves an idle egress cycle.
+
+The FIGURES line gives ``work_idle``, the judged cycles without a beat while
+an update waited (which must be zero), and ``work_busy``, the judged cycles
+with a beat while an update waited.
+
+``+UPDATE_RATE_IDEAL`` holds ``update_rate`` to the rate of a block that
+applies one update in every cycle in which one waits, computed from the
+acceptance cycles of the updates that left. The FIGURES line gives it as
+``update_rate_ideal``. Both windows are shifted by the same pipeline delay, so
+a work-conserving block reaches the ideal rate exactly, also when records are
+dropped. The figure holds only where every stored update publishes. The tests
+and their loads:
+
+================================= ==============================================
+Test                              Load
+================================= ==============================================
+``work_one_venue``                Venue 4 sends 25 updates on consecutive cycles,
+                                  far past its credit. They must leave on 25
+                                  consecutive cycles, each after exactly the
+                                  acceptance-to-egress latency.
+``work_one_venue_lengths``        Bursts of 25 to 40 updates, one venue at a time
+                                  and 400 cycles apart, each with the same
+                                  latency limit.
+``work_eight_bursts``             Venues 0 to 7 each send 10 updates on
+                                  consecutive cycles every 100 cycles, at random
+                                  phases, 0.8 updates per cycle in all. No record
+                                  may be dropped.
+``work_random_0_9``               Bernoulli arrivals on all 16 venues, 0.909
+                                  updates per cycle for 8,000 cycles. No record
+                                  may be dropped.
+``work_random_1_09``              The same at 1.094 updates per cycle. The pools
+                                  fill and venues drop, and one update must be
+                                  applied in every cycle while any waits.
+``isolation_switching_<seed>``    Each venue switches at random (0.1% a cycle)
+                                  between silence, traffic within its credit,
+                                  bursts of three cycles in thirteen and a flood.
+``isolation_shared_held_<seed>``  Three venues at 0.5 updates per cycle and the
+                                  rest at 0.05 on up to 40 shared symbols, with
+                                  egress TREADY held low in phases of up to 2,500
+                                  cycles. Some results are suppressed there, so
+                                  the test checks isolation and the rules and
+                                  reports its figures without judging idle
+                                  cycles or the rate.
+================================= ==============================================
+
+The isolation tests rely on the sequencer checker, whose ``a_isolation``
+assertion runs in every top-level simulation, and on the rules checker, which
+settles every unpublished update of ``isolation_switching`` as a counted drop.
+
+Every top-level simulation also binds a work conservation checker to the
+grant stage, and the sequencer unit testbench instantiates the same checker.
+It counts each venue's stored
+entries from the records that the ingress lanes store, which leaves out
+rejected records, heartbeats and drops, and from the venue's grants. It
+asserts that no live slot is idle while an entry accepted at least the
+grant-stage latency of the Grant order section earlier is stored and not yet
+granted. A venue's entries are granted in arrival order, so such an entry
+exists exactly when the venue stores more entries than it stored within that
+latency. At the end of each run the checker prints its idle live slots and
+gives those left idle while such an entry waited as ``overdue_idle_slots`` on
+a FIGURES line, which must be zero. The unit testbench feeds the checker from
+its own ingress model, checks the same rule against that model, and prints
+the count after each of its tests. Its test ``flood_key`` lands pool entries
+by hand, at cycles that the ingress would not give them, so there the idle
+live slots are counted but not judged.
+
 Features and tests
 ------------------
 
@@ -264,18 +345,58 @@ Ordering and fairness
        ``flood_key``, ``last_refilled_held`` and
        ``last_refilled_back_to_back``
      - ``cp_lone_head_pass``
+   * - The spare root held while its venue has an on-time credit token in
+       the credit tree (Tokens and keys)
+     - ``random_above_shares``, ``two_floods``, ``spare_return_mixed``, unit
+       ``spare_after_conforming``
+     - ``cp_spare_root_hold``
+   * - A lone head passing a sibling that still has tokens climbing, when
+       the sibling's floor is later than the head's key, or when a right
+       head's key equals an open left floor (Grant order)
+     - ``random_above_shares``, ``random_within_shares``, ``two_floods``,
+       ``work_random_0_9``, unit ``lone_head_floor``
+     - ``cp_lone_head_floor_pass``, ``cp_lone_head_open_floor_pass``
+   * - Work conservation at the grant stage: one venue alone far past its
+       credit, eight venues bursting above their shares, and a lone token
+       sent into a gap of another venue's stream (Grant order)
+     - unit ``one_venue_burst``, ``eight_bursts`` and ``lone_head_floor``,
+       and the work conservation checker in every simulation
+     -
    * - Isolation and work conservation (Grant order)
      - ``isolation_loaded``, ``isolation_baseline``,
        ``isolation_during_sweep``, ``two_floods``, each on both builds, unit
        ``isolation``
      - ``cp_lone_head_pass``
+   * - Work conservation with one venue far past its credit, bursts above
+       the shares and random load below and above one update per cycle (Grant
+       order, Latency and throughput)
+     - ``work_one_venue``, ``work_one_venue_lengths``,
+       ``work_eight_bursts``, ``work_random_0_9``, ``work_random_1_09``, each
+       on both builds
+     - ``cp_out_of_credit_spare``, ``cp_grant_spare_root``
+   * - Isolation while venues switch between silence, traffic within credit,
+       bursts and floods, and under heavy load on shared symbols with held
+       egress (Grant order)
+     - ``isolation_switching_<seed>``, ``isolation_shared_held_<seed>``, at
+       seeds 1 to 3, each on both builds
+     - ``cp_lone_head_pass``, ``cp_drop``, ``cp_egress_credit_stop``
    * - The edges of the conforming definition: a venue with refilled entries
        waiting, entries released after their venue started to spill, credit
-       bursts of CREDIT_MAX, and venues moving in and out of their shares
-       (Grant order)
+       bursts of CREDIT_MAX, venues moving in and out of their shares, and a
+       venue that leaves its backlog with late credit tokens still in the
+       credit tree (Grant order)
      - ``refill_fresh_order``, ``spill_after_accept_order``,
        ``credit_burst_isolation``, ``spare_return_isolation``,
-       ``spare_return_pair``, ``spare_return_mixed``, each on both builds
+       ``spare_return_pair``, ``spare_return_mixed``, each on both builds,
+       unit ``conforming_again``
+     -
+   * - Stamp order among every venue within the arrival rule of the Grant
+       order section, while venue 1 (CREDIT_MAX 1, one record every 2, 4, 6
+       or 8 cycles at the matching share) waits behind 0 to 16 older credit
+       tokens from each of two or four venues and its leaf FIFO fills
+       (Tokens and keys, Grant order)
+     - ``held_leaf_order_2``, ``held_leaf_order_4``, ``held_leaf_order_6``,
+       ``held_leaf_order_8``, each on both builds
      -
    * - Stamp order across forward jumps of the time input past 2^15, 2^31
        and 2^47 ns (Grant order)

@@ -409,7 +409,7 @@ def figure_text(result):
         words.append(f"cycles={cycles}")
         words.append(f"cycles_per_s={int(int(cycles) / result['seconds'])}")
     for key in ("latency_max", "latency_max_others", "update_rate", "ingress_rate", "egress_rate",
-                "venue0_beat_share"):
+                "venue0_beat_share", "update_rate_ideal", "work_idle"):
         if key in figures and figures[key] != "na":
             words.append(f"{key}={figures[key]}")
     return " ".join(words)

@@ -2,6 +2,7 @@
 # Top-level case generator
 
 import argparse
+import heapq
 import os
 import random
 import sys
@@ -1867,6 +1868,297 @@ def credit_burst_isolation(case):
     case.checks.append("EVERY ffff")
     case.checks.append("NODROP %04x" % sum(1 << v for v in BURST_CONFORMING))
     case.checks.append("TOKENWAIT")
+
+
+# Venues within the arrival rule behind a full leaf
+
+HELD_LEAF_VENUE = 1
+HELD_OLDER_VENUES = (2, 3, 8, 9)
+HELD_PROBE_VENUES = (4, 5, 6, 7)
+HELD_SYMBOLS = 64
+GRANT_LATENCY = 8
+
+# Each episode is (older venues, older entries of each); four older venues are
+# needed to hold the tree long enough once venue 1 sends every 6 or 8 cycles
+HELD_PAIR_PLAN = [((2, 3), count) for count in range(0, 17, 2)]
+HELD_QUAD_PLAN = [((2, 3, 8, 9), count) for count in (4, 8, 12, 16)]
+
+
+def within_arrival_rule(cycles, share, credit_max):
+    """True when every window of n cycles holds at most CREDIT_MAX + n * SHARE / 256 arrivals."""
+    cycles = sorted(cycles)
+    for first in range(len(cycles)):
+        for last in range(first, len(cycles)):
+            span = cycles[last] - cycles[first] + 1
+            if 256 * (last - first + 1) > 256 * credit_max + span * share:
+                return False
+    return True
+
+
+def stamp_order_depth(arrivals):
+    """Most entries each venue holds when entries are issued in stamp order, one a cycle, from the grant stage on."""
+    pending = sorted(arrivals)
+    waiting = []
+    held = [0] * gz.NUM_VENUES
+    depth = [0] * gz.NUM_VENUES
+    k = 0
+    cycle = pending[0][0]
+    while k < len(pending) or waiting:
+        while k < len(pending) and pending[k][0] <= cycle:
+            venue = pending[k][1]
+            held[venue] += 1
+            depth[venue] = max(depth[venue], held[venue])
+            heapq.heappush(waiting, pending[k])
+            k += 1
+        if waiting and waiting[0][0] + GRANT_LATENCY <= cycle:
+            held[heapq.heappop(waiting)[1]] -= 1
+        cycle += 1
+    return depth
+
+
+def held_leaf_order(case, period, plan):
+    # Give venue 1 one credit and just the share of its period, so that its
+    # balance sits at the cap while its leaf is full and the earnings are lost
+    share = {v: 0 for v in range(gz.NUM_VENUES)}
+    share[HELD_LEAF_VENUE] = -(-256 // period)
+    for venue in HELD_OLDER_VENUES:
+        share[venue] = 16
+    for venue in HELD_PROBE_VENUES:
+        share[venue] = 8
+    credit_max = {HELD_LEAF_VENUE: 1}
+    credit_max.update({v: 16 for v in HELD_OLDER_VENUES})
+    case.configure(0, share=share, credit_max=credit_max)
+    counts = [0] * gz.NUM_VENUES
+
+    def send(cycle, venue):
+        count = counts[venue]
+        counts[venue] += 1
+        case.update(cycle, venue, HELD_SYMBOLS * venue + count % HELD_SYMBOLS, 10_000 + count,
+                    1 + count % 1000, 20_000 + count, 1 + count % 1000)
+
+    # Start after the commit's sweep, so that every cycle is a live slot
+    for episode, (older_venues, older) in enumerate(plan):
+        start = ISOLATION_START + 1000 * episode + 20
+
+        # Queue older credit tokens ahead of venue 1, the last in the cycle before it starts
+        for k in range(older):
+            for venue in older_venues:
+                send(start - older + k, venue)
+
+        # Send from venue 1 at its share
+        for cycle in range(start, start + 64, period):
+            send(cycle, HELD_LEAF_VENUE)
+
+        # Offer younger entries from other venues, one every 4 cycles, venue 4 at start + 21
+        for k in range(12):
+            send(start + 13 + 4 * k, HELD_PROBE_VENUES[(k - 2) % len(HELD_PROBE_VENUES)])
+        print("gen: episode %d from cycle %d, %d older entries from each of venues %s"
+              % (episode, start, older, " ".join(map(str, older_venues))))
+
+    # Claim every venue that keeps to the arrival rule and never waits past its reserved entries
+    arrivals = [(e.cycle, e.args[0]) for e in case.events if e.kind == "BEAT"]
+    depth = stamp_order_depth(arrivals)
+    senders = sorted({venue for _, venue in arrivals})
+    conforming = 0
+    for venue in senders:
+        cycles = [cycle for cycle, v in arrivals if v == venue]
+        if within_arrival_rule(cycles, share[venue], credit_max.get(venue, 8)) and depth[venue] <= gz.RESERVED_DEPTH:
+            conforming |= 1 << venue
+    if conforming != sum(1 << v for v in senders):
+        raise ValueError("%s: only venues %04x keep to the arrival rule" % (case.name, conforming))
+    print("gen: venue 1 sends every %d cycles with SHARE %d and CREDIT_MAX 1" % (period, share[HELD_LEAF_VENUE]))
+    print("gen: venues %04x keep to the arrival rule, most entries waiting in stamp order %s"
+          % (conforming, " ".join("%d:%d" % (v, depth[v]) for v in senders)))
+
+    last = ISOLATION_START + 1000 * len(plan)
+    case.read_counters(last)
+    case.checks.append("CONFORMING %04x" % conforming)
+    case.checks.append("EVERY %04x" % conforming)
+    case.checks.append("NODROP")
+    case.checks.append("FINAL")
+
+
+@case(BOTH, "rules")
+def held_leaf_order_2(case):
+    # Four older venues would keep more than RESERVED_DEPTH of venue 1's entries waiting
+    held_leaf_order(case, 2, HELD_PAIR_PLAN)
+
+
+@case(BOTH, "rules")
+def held_leaf_order_4(case):
+    held_leaf_order(case, 4, HELD_PAIR_PLAN + HELD_QUAD_PLAN)
+
+
+@case(BOTH, "rules")
+def held_leaf_order_6(case):
+    held_leaf_order(case, 6, HELD_PAIR_PLAN + HELD_QUAD_PLAN)
+
+
+@case(BOTH, "rules")
+def held_leaf_order_8(case):
+    held_leaf_order(case, 8, HELD_PAIR_PLAN + HELD_QUAD_PLAN)
+
+
+# Work conservation
+
+def own_update(case, cycle, venue, count):
+    """The venue's count-th update on its own 256 symbols, each with a new bid price, so that it publishes."""
+    case.update(cycle, venue, 256 * venue + count % 256, 10_000 + count, 1 + count % 1000, 20_000 + count,
+                1 + count % 1000)
+
+
+def ideal_rate(cycles):
+    """Updates per cycle of a block that applies one waiting update in every cycle."""
+    cycles = sorted(cycles)
+    if not cycles:
+        return 0.0
+    done = cycles[0] - 1
+    for cycle in cycles:
+        done = max(cycle, done + 1)
+    return len(cycles) / (done - cycles[0] + 1)
+
+
+def report_load(case):
+    cycles = [e.cycle for e in case.events if e.kind == "BEAT"]
+    offered = len(cycles) / (max(cycles) - min(cycles) + 1)
+    print("gen: %d updates, offered %.4f per cycle, %.4f per cycle with one applied whenever one waits"
+          % (len(cycles), offered, ideal_rate(cycles)))
+
+
+def work_checks(case, last, venues=0xFFFF, no_drop=True):
+    case.read_counters(last + 1_000)
+    case.checks.append("EVERY %04x" % venues)
+    if no_drop:
+        case.checks.append("NODROP")
+    case.checks.append("FINAL")
+    report_load(case)
+
+
+@case(BOTH, "rules")
+def work_one_venue(case):
+    # Send a burst far past the credit cap from one venue
+    for k in range(25):
+        own_update(case, 20 + k, 4, k)
+    work_checks(case, 44, 1 << 4)
+    case.checks.append("EXACT")
+
+
+@case(BOTH, "rules")
+def work_one_venue_lengths(case):
+    # Space the bursts so that each venue starts with a full credit cap
+    start = 20
+    for index, length in enumerate(range(25, 41)):
+        venue = index % gz.NUM_VENUES
+        for k in range(length):
+            own_update(case, start + k, venue, k)
+        start += length + 400
+    work_checks(case, start)
+    case.checks.append("EXACT")
+
+
+@case(BOTH, "rules")
+def work_eight_bursts(case):
+    # Send 10 updates every 100 cycles from each of venues 0 to 7, at random phases
+    rng = case.rng
+    last = 0
+    for venue in range(8):
+        phase = rng.randrange(100)
+        count = 0
+        for burst in range(100):
+            for k in range(10):
+                cycle = 20 + phase + 100 * burst + k
+                own_update(case, cycle, venue, count)
+                count += 1
+                last = max(last, cycle)
+    work_checks(case, last, 0x00FF)
+
+
+def random_arrivals(case, rate, stop=8_020):
+    rng = case.rng
+    counts = [0] * gz.NUM_VENUES
+    last = 0
+    for cycle in range(20, stop):
+        for venue in range(gz.NUM_VENUES):
+            if rng.random() < rate / gz.NUM_VENUES:
+                own_update(case, cycle, venue, counts[venue])
+                counts[venue] += 1
+                last = cycle
+    return last
+
+
+@case(BOTH, "rules")
+def work_random_0_9(case):
+    last = random_arrivals(case, 0.909)
+    work_checks(case, last)
+
+
+@case(BOTH, "rules")
+def work_random_1_09(case):
+    # Offer more than one update per cycle, so that the pools fill and venues drop
+    last = random_arrivals(case, 1.094)
+    work_checks(case, last, no_drop=False)
+
+
+SWITCH_MODES = ("silent", "credit", "bursts", "flood")
+SWITCH_WEIGHTS = (35, 45, 10, 10)
+
+
+@case(BOTH, "rules")
+def isolation_switching(case):
+    # Switch each venue at random between silence, traffic within its credit,
+    # bursts of three cycles in thirteen and a flood
+    rng = case.rng
+    start, stop = 100, 20_100
+    share, cap = 14 / 256, 8
+    modes = rng.choices(SWITCH_MODES, SWITCH_WEIGHTS, k=gz.NUM_VENUES)
+    balance = [cap] * gz.NUM_VENUES
+    counts = [0] * gz.NUM_VENUES
+    phase = [0] * gz.NUM_VENUES
+    for cycle in range(start, stop):
+        for venue in range(gz.NUM_VENUES):
+            balance[venue] = min(cap, balance[venue] + share)
+            if rng.random() < 0.001:
+                modes[venue] = rng.choices(SWITCH_MODES, SWITCH_WEIGHTS)[0]
+                phase[venue] = cycle
+            mode = modes[venue]
+            if mode == "credit":
+                send = balance[venue] >= 1.5 and rng.random() < 0.9 * share
+            elif mode == "bursts":
+                send = (cycle - phase[venue]) % 13 < 3
+            else:
+                send = mode == "flood"
+            if not send:
+                continue
+            own_update(case, cycle, venue, counts[venue])
+            counts[venue] += 1
+            if balance[venue] >= 1:
+                balance[venue] -= 1
+    work_checks(case, stop, no_drop=False)
+
+
+@case(BOTH, "rules")
+def isolation_shared_held(case):
+    # Load a fifth of the venues heavily and the rest lightly on a few shared
+    # symbols, with egress held in long phases
+    rng = case.rng
+    start, stop = 100, 20_100
+    heavy = rng.sample(range(gz.NUM_VENUES), gz.NUM_VENUES // 5)
+    symbols = rng.randint(1, 40)
+    for cycle in range(start, stop):
+        for venue in range(gz.NUM_VENUES):
+            if rng.random() < (0.5 if venue in heavy else 0.05):
+                case.random_quote(cycle, venue, rng.randrange(symbols), spread=6)
+    cycle = start
+    while cycle < stop:
+        cycle += rng.randrange(200, 3_000)
+        held = rng.randrange(1, 2_501)
+        case.ready(cycle, 0)
+        case.ready(cycle + held, 1)
+        cycle += held
+    case.read_counters(max(stop, cycle) + 1_000)
+    case.checks.append("FINAL")
+    report_load(case)
+    print("gen: venues %s at 0.5 per cycle on %d symbols" % (" ".join(map(str, sorted(heavy))), symbols))
 
 
 # Output

@@ -5,6 +5,7 @@ class gz_perf_monitor;
     int cycle;
     int unsigned symbol;
     longint unsigned stamp;
+    int serial;
   } arrival_t;
 
   arrival_t arrivals[NUM_VENUES][$];
@@ -63,6 +64,9 @@ class gz_perf_monitor;
   int last_gap = -1;
   gap_cause_e last_gap_cause;
   real update_rate_min = -1.0;
+  bit update_rate_ideal;
+  longint ideal_updates;
+  longint ideal_cycles;
 
   // Refilled entries released after their venue's overflow path emptied
   localparam int LATE_REFILL_PRINT_LIMIT = 10;
@@ -71,10 +75,34 @@ class gz_perf_monitor;
   int late_refill_printed;
   int late_refill_venue = -1;
 
+  // Egress idle while an update that publishes has waited past the fixed latency
+  typedef struct {
+    int first;
+    int last;
+    int waiting;
+    int oldest_venue;
+    int oldest_cycle;
+  } idle_run_t;
+
+  localparam int IDLE_PRINT_LIMIT = 20;
+  int work_latency = -1;
+  int accept_cycle[$];
+  int accept_venue[$];
+  int leave_cycle[$];
+  bit port_beat[$];
+  bit port_ready[$];
+  int first_sweep_beat = -1;
+  longint work_idle;
+  longint work_busy;
+  idle_run_t idle_runs[$];
+  longint idle_run_total;
+
   function new();
     for (int venue = 0; venue < NUM_VENUES; venue++) venue_latency_max[venue] = -1;
     if (!$value$plusargs("UPDATE_RATE_MIN=%f", update_rate_min)) update_rate_min = -1.0;
+    update_rate_ideal = $test$plusargs("UPDATE_RATE_IDEAL");
     if (!$value$plusargs("LATE_REFILL_VENUE=%d", late_refill_venue)) late_refill_venue = -1;
+    if (!$value$plusargs("WORK_LATENCY=%d", work_latency)) work_latency = -1;
   endfunction
 
   // Figures restart with each segment of traffic
@@ -96,6 +124,12 @@ class gz_perf_monitor;
     reach = -1;
     last_held = -1;
     held_backlog = 1'b0;
+    accept_cycle.delete();
+    accept_venue.delete();
+    leave_cycle.delete();
+    port_beat.delete();
+    port_ready.delete();
+    first_sweep_beat = -1;
   endfunction
 
   function void accept(int cycle, int venue, longint unsigned stamp, record_t record);
@@ -110,6 +144,10 @@ class gz_perf_monitor;
     arrival.cycle = cycle;
     arrival.symbol = record[31:0];
     arrival.stamp = stamp;
+    arrival.serial = accept_cycle.size();
+    accept_cycle.push_back(cycle);
+    accept_venue.push_back(venue);
+    leave_cycle.push_back(-1);
     arrivals[venue].push_back(arrival);
     waiting.push_back(cycle);
   endfunction
@@ -140,6 +178,10 @@ class gz_perf_monitor;
 
   // Take the taps of one cycle
   function void observe(int cycle, virtual gz_tb_if vif);
+    if (cycle == port_beat.size()) begin
+      port_beat.push_back(vif.egress_tvalid === 1'b1 && vif.egress_tready === 1'b1);
+      port_ready.push_back(vif.egress_tready === 1'b1);
+    end
     for (int venue = 0; venue < NUM_VENUES; venue++) begin
       if (vif.spare_release[venue] === 1'b1) spare_releases[venue]++;
       if (vif.late_refill[venue] === 1'b1) begin
@@ -223,7 +265,10 @@ class gz_perf_monitor;
     beats++;
     if (first_beat < 0) first_beat = cycle;
     last_beat = cycle;
-    if (flags[FLAG_SWEEP]) sweep_beats++;
+    if (flags[FLAG_SWEEP]) begin
+      sweep_beats++;
+      if (first_sweep_beat < 0) first_sweep_beat = cycle;
+    end
     if (!flags[FLAG_LIVE]) return;
     live_beats++;
     venue = beat_cause(beat);
@@ -248,6 +293,7 @@ class gz_perf_monitor;
       latency_sum += latency;
       if (latency > latency_max) latency_max = latency;
       if (latency > venue_latency_max[venue]) venue_latency_max[venue] = latency;
+      leave_cycle[arrivals[venue][found].serial] = cycle;
     end
     for (int count = 0; count <= found; count++) void'(arrivals[venue].pop_front());
   endfunction
@@ -263,6 +309,118 @@ class gz_perf_monitor;
     return total;
   endfunction
 
+  // Start a run of idle cycles with the oldest update waiting in it
+  function idle_run_t idle_run(int cycle, int count);
+    idle_run_t run;
+    run.first = cycle;
+    run.last = cycle;
+    run.waiting = count;
+    run.oldest_cycle = -1;
+    run.oldest_venue = -1;
+    foreach (accept_cycle[serial]) begin
+      if (accept_cycle[serial] + work_latency <= cycle && leave_cycle[serial] > cycle
+          && (run.oldest_cycle < 0 || accept_cycle[serial] < run.oldest_cycle)) begin
+        run.oldest_cycle = accept_cycle[serial];
+        run.oldest_venue = accept_venue[serial];
+      end
+    end
+    return run;
+  endfunction
+
+  // Count the egress cycles without a beat while an update that publishes
+  // had waited work_latency cycles or more. That update was stored and not
+  // yet granted in the slot whose op would reach egress in this cycle, so the
+  // slot was left idle. A cycle is judged only when TREADY has been high for
+  // work_latency cycles and egress has run empty since TREADY rose, because
+  // until then the issue stage can wait for egress credits.
+  function void work_conservation();
+    int cycles = port_beat.size();
+    int late[];
+    int steady_run;
+    bit settled;
+    int last_idle = -2;
+
+    // Count the updates that had waited past the latency in each cycle
+    late = new[cycles + 1];
+    foreach (accept_cycle[serial]) begin
+      int first = accept_cycle[serial] + work_latency;
+      int leave = leave_cycle[serial];
+      if (leave < 0 || first >= leave || first >= cycles) continue;
+      late[first]++;
+      late[leave < cycles ? leave : cycles]--;
+    end
+    for (int cycle = 1; cycle <= cycles; cycle++) late[cycle] += late[cycle-1];
+
+    // Judge each cycle with TREADY high long enough
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      if (!port_ready[cycle]) begin
+        settled = 1'b0;
+        steady_run = 0;
+        continue;
+      end
+      if (!port_beat[cycle]) settled = 1'b1;
+      steady_run = settled ? steady_run + 1 : 0;
+      if (steady_run <= work_latency || late[cycle] == 0) continue;
+      if (port_beat[cycle]) begin
+        work_busy++;
+        continue;
+      end
+      work_idle++;
+      if (cycle != last_idle + 1) begin
+        idle_run_total++;
+        if (idle_runs.size() < IDLE_PRINT_LIMIT) idle_runs.push_back(idle_run(cycle, late[cycle]));
+      end else if (idle_runs.size() > 0 && idle_runs[$].last == cycle - 1) begin
+        idle_runs[$].last = cycle;
+      end
+      last_idle = cycle;
+    end
+
+    // Report the runs and judge the count
+    foreach (idle_runs[index]) begin
+      idle_run_t run = idle_runs[index];
+      $display("IDLE cycles %0d to %0d (%0d): %0d updates waiting, the oldest from venue %0d in cycle %0d",
+               run.first, run.last, run.last - run.first + 1, run.waiting, run.oldest_venue, run.oldest_cycle);
+    end
+    if (idle_run_total > idle_runs.size())
+      $display("IDLE %0d further runs not shown", idle_run_total - idle_runs.size());
+    tb_info($sformatf("work conservation at %0d cycles: %0d cycles with a beat and %0d without while updates waited",
+                      work_latency, work_busy, work_idle));
+    if (first_sweep_beat >= 0)
+      tb_error($sformatf("a sweep beat left in cycle %0d, so idle egress cycles cannot be judged", first_sweep_beat));
+    if (matched == 0) tb_error("a work conservation latency was given but no update left");
+    if (work_idle > 0)
+      tb_error($sformatf("%0d cycles without an egress beat while an update accepted %0d or more cycles earlier had not left",
+                         work_idle, work_latency));
+  endfunction
+
+  // Hold the update rate to that of a block that applies one of the updates
+  // that left in every cycle while one waits. The window of such a block
+  // starts at the first acceptance and ends where the last one would be
+  // applied, both shifted by the same pipeline delay as the measured window.
+  // Rejected and dropped records never leave, and every other update must
+  // publish for the figure to hold.
+  function void ideal_rate();
+    int done = -1;
+    int first = -1;
+    ideal_updates = 0;
+    foreach (accept_cycle[serial]) begin
+      if (leave_cycle[serial] < 0) continue;
+      if (first < 0) first = accept_cycle[serial];
+      done = accept_cycle[serial] > done + 1 ? accept_cycle[serial] : done + 1;
+      ideal_updates++;
+    end
+    if (ideal_updates == 0) begin
+      tb_error("the ideal update rate needs updates that left");
+      return;
+    end
+    ideal_cycles = done - first + 1;
+    tb_info($sformatf("%0d updates applied in %0d cycles, %0d updates in %0d cycles when one is applied whenever one waits",
+                      applied, last_applied - first_applied + 1, ideal_updates, ideal_cycles));
+    if (applied * ideal_cycles < ideal_updates * longint'(last_applied - first_applied + 1))
+      tb_error($sformatf("update rate %s is below %0.4f, the rate when one update is applied whenever one waits",
+                         rate(applied, first_applied, last_applied), real'(ideal_updates) / real'(ideal_cycles)));
+  endfunction
+
   // Print the gap runs and hold the update rate to its floor
   function void finish();
     foreach (gap_runs[index]) begin
@@ -273,6 +431,7 @@ class gz_perf_monitor;
     end
     if (gap_run_total > gap_runs.size())
       $display("GAP %0d further runs not shown", gap_run_total - gap_runs.size());
+    if (work_latency >= 0) work_conservation();
     // Require late refilled releases from a venue that never held a spare token
     if (late_refill_venue >= 0 && late_refills[late_refill_venue] == 0)
       tb_error($sformatf("venue %0d never released a refilled entry after its overflow path emptied",
@@ -280,6 +439,7 @@ class gz_perf_monitor;
     if (late_refill_venue >= 0 && spare_releases[late_refill_venue] != 0)
       tb_error($sformatf("venue %0d released %0d spare tokens, so it was backlogged by them",
                          late_refill_venue, spare_releases[late_refill_venue]));
+    if (update_rate_ideal) ideal_rate();
     if (update_rate_min < 0.0) return;
     if (applied == 0) begin
       tb_error("an update rate floor was given but no update reached the quote table");
@@ -314,6 +474,10 @@ class gz_perf_monitor;
       text = {text, " latency_max=na"};
     end
     text = {text, $sformatf(" matched=%0d unmatched=%0d", matched, unmatched)};
+    if (ideal_cycles > 0)
+      text = {text, $sformatf(" update_rate_ideal=%0.4f", real'(ideal_updates) / real'(ideal_cycles))};
+    if (work_latency >= 0)
+      text = {text, $sformatf(" work_idle=%0d work_busy=%0d", work_idle, work_busy)};
     if (live_beats > 0) text = {text, $sformatf(" venue0_beat_share=%0.4f", real'(venue_live[0]) / real'(live_beats))};
     return text;
   endfunction
