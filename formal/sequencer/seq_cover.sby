@@ -1,11 +1,14 @@
 # Reachability, within 14 cycles from reset, of the cases the order proof
 # watches: a conforming token of another venue granted while the watched one
 # waits, a later conforming token still in the tree when the watched one is
-# granted, a spare grant while it waits, the release of an entry refilled
-# from the overflow path after that path has emptied, and a spare token held
-# at its leaf while a credit token of its venue waits. The harness is the one
-# of the order proof with reserved queues of 4 entries instead of 2. Time is
-# counted in 7 bits, which lasts to step 64.
+# granted, a spare grant while it waits, and the release of an entry refilled
+# from the overflow path after that path has emptied. It also reaches the
+# spare root refused while its venue has a credit token released on time in
+# the credit tree, and, for the work conservation check, a live slot granting
+# an entry exactly 6 cycles after its acceptance and one granting an entry
+# accepted earlier than that. The harness is the one of the order proof with
+# reserved queues of 4 entries instead of 2. Time is counted in 7 bits, which
+# lasts to step 64.
 
 [options]
 mode cover

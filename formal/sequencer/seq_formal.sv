@@ -30,7 +30,8 @@ module seq_formal
     parameter int TIME_BITS = TIME_W,
     parameter logic [3:0] FLOOD = 4'b0101,
     parameter logic [3:0] ZERO_SHARE = 4'b0000,
-    parameter int FIRST_STAMP = 1
+    parameter int FIRST_STAMP = 1,
+    parameter bit EAGER_REFILL = 1'b0
 ) (
     input logic clk,
 
@@ -221,8 +222,8 @@ module seq_formal
     assign overflow_busy[v] = (spill_count[v] != '0) || flight_valid[v];
     assign write_valid[v] = place[v] && room[v] && !overflow_busy[v];
     assign spill[v] = FLOOD[v] && place[v] && !write_valid[v] && (spill_count[v] < 2'(OVERFLOW));
-    assign refill_reserve[v] = FLOOD[v] && rst_n && refill_choice[v] && (spill_count[v] != '0) &&
-        refill_room_q[v];
+    assign refill_reserve[v] = FLOOD[v] && rst_n && (EAGER_REFILL || refill_choice[v]) &&
+        (spill_count[v] != '0) && refill_room_q[v];
     assign land_valid[v] = flight_valid[v];
 
     always_comb begin
@@ -323,10 +324,10 @@ module seq_formal
   logic [VENUES-1:0] candidate_refilled;
   logic [VENUES-1:0] room_for_two;
   logic [HELD_W-1:0] spare_held[VENUES];
-  logic [VENUES-1:0] parked;
   logic [HELD_W-1:0] credit_held[VENUES];
   logic [HELD_W-1:0] on_time_left[VENUES];
-  logic [HELD_W-1:0] late_left[VENUES];
+  logic [VENUES-1:0] leaf_late;
+  logic [VENUES-1:0] leaf_late_after;
   token_t release_token[VENUES];
 
   for (genvar v = 0; v < VENUES; v++) begin : g_view
@@ -341,10 +342,10 @@ module seq_formal
     assign candidate_refilled[v] = g_queue[v].u_reserved.candidate_refilled;
     assign room_for_two[v] = g_queue[v].u_reserved.room_for_two;
     assign spare_held[v] = dut.g_venue[v].u_leaf.spare_held;
-    assign parked[v] = dut.g_venue[v].u_leaf.park_valid;
     assign credit_held[v] = dut.g_venue[v].u_leaf.credit_held;
     assign on_time_left[v] = dut.g_venue[v].u_leaf.on_time_left;
-    assign late_left[v] = dut.g_venue[v].u_leaf.late_left;
+    assign leaf_late[v] = dut.g_venue[v].u_leaf.late;
+    assign leaf_late_after[v] = dut.g_venue[v].u_leaf.late_after;
     assign release_token[v] = dut.g_venue[v].u_leaf.token;
 
     for (genvar s = 0; s < RESERVED; s++) begin : g_slot
@@ -361,8 +362,12 @@ module seq_formal
   logic [NODES:1] credit_push;
   token_t [NODES:1] credit_head;
   token_t [NODES:1] credit_tail;
-  stamp_t [NODES:2] clear_time;
+  stamp_t [NODES:2] credit_floor;
+  stamp_t [NODES:2] spare_floor;
   logic [VENUES-1:1] right_older;
+  logic [VENUES-1:1] take_left;
+  logic [VENUES-1:1] take_right;
+  logic [VENUES-1:1] right_chosen;
   logic [NODES:1] spare_valid;
   logic [NODES:1] spare_full;
   token_t [NODES:1] spare_head;
@@ -371,7 +376,8 @@ module seq_formal
   assign credit_valid = dut.u_credit_tree.valid;
   assign credit_head = dut.u_credit_tree.tokens;
   assign credit_pop = dut.u_credit_tree.pop;
-  assign clear_time = dut.u_credit_tree.clear_time;
+  assign credit_floor = dut.u_credit_tree.floor_key;
+  assign spare_floor = dut.u_spare_tree.floor_key;
   assign spare_valid = dut.u_spare_tree.valid;
   assign spare_head = dut.u_spare_tree.tokens;
 
@@ -380,6 +386,9 @@ module seq_formal
     assign credit_tail[n] = dut.u_credit_tree.g_node[n].u_node.u_fifo.tail_token;
     assign credit_push[n] = credit_pop[2*n] || credit_pop[2*n+1];
     assign right_older[n] = dut.u_credit_tree.g_node[n].u_node.right_older;
+    assign take_left[n] = dut.u_credit_tree.g_node[n].u_node.take_left;
+    assign take_right[n] = dut.u_credit_tree.g_node[n].u_node.take_right;
+    assign right_chosen[n] = dut.u_credit_tree.g_node[n].u_node.right_chosen;
     assign spare_full[n] = dut.u_spare_tree.g_node[n].u_node.u_fifo.tail_valid;
     assign spare_tail[n] = dut.u_spare_tree.g_node[n].u_node.u_fifo.tail_token;
   end
@@ -413,8 +422,37 @@ module seq_formal
     return found;
   endfunction
 
+  // Backlog of each venue as the keying rule states it
+  // A venue stays backlogged in the cycle after a backlogged cycle in which
+  // an entry waited for its release.
+  logic [VENUES-1:0] backlogged_now;
+  logic [VENUES-1:0] backlog_after;
+
+  always_comb begin
+    for (int v = 0; v < VENUES; v++) begin
+      backlogged_now[v] = overflow_busy[v] || spare_held[v] != '0 || backlog_after[v] ||
+          (queue_bus.unreleased[v] && through_pool[v][SLOT_W'(release_pointer[v])]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_after <= '0;
+    end else begin
+      backlog_after <= backlogged_now & queue_bus.unreleased;
+    end
+  end
+
   // Conformance of each venue in this cycle, and the time its current run began
+  localparam int TAG_W = 3;
+  localparam int TOKEN_TAG = 0;
+  localparam int ENTRY_TAG = 1;
+  localparam int LATE_TAG = 2;
+
+  logic [NODES:1][TAG_W-1:0] tag_head;
+  logic [NODES:1][TAG_W-1:0] tag_tail;
   logic [VENUES-1:0] pool_waiting;
+  logic [VENUES-1:0] late_waiting;
   logic [VENUES-1:0] conform_now;
   logic [VENUES-1:0] candidate_ok;
   stamp_t conform_since[VENUES];
@@ -429,7 +467,12 @@ module seq_formal
           pool_waiting[v] = 1'b1;
         end
       end
-      conform_now[v] = !overflow_busy[v] && !pool_waiting[v] && spare_held[v] == '0 &&
+      late_waiting[v] = 1'b0;
+      for (int n = 1; n <= NODES; n++) begin
+        late_waiting[v] |= credit_valid[n] && credit_head[n].venue == venue_t'(v) && tag_head[n][LATE_TAG];
+        late_waiting[v] |= credit_full[n] && credit_tail[n].venue == venue_t'(v) && tag_tail[n][LATE_TAG];
+      end
+      conform_now[v] = !backlogged_now[v] && !pool_waiting[v] && !late_waiting[v] &&
           !(queue_bus.release_take[v] && !dut.pay[v]);
       candidate_ok[v] = queue_bus.unreleased[v] && queue_bus.release_stamp[v] >= conform_since[v];
     end
@@ -446,12 +489,7 @@ module seq_formal
   end
 
   // Tag every credit token as it is released and follow it up the tree
-  localparam int TOKEN_TAG = 0;
-  localparam int ENTRY_TAG = 1;
-
-  logic [NODES:1][1:0] push_tag;
-  logic [NODES:1][1:0] tag_head;
-  logic [NODES:1][1:0] tag_tail;
+  logic [NODES:1][TAG_W-1:0] push_tag;
 
   always_comb begin
     for (int n = 1; n < VENUES; n++) begin
@@ -460,6 +498,7 @@ module seq_formal
     for (int v = 0; v < VENUES; v++) begin
       push_tag[VENUES+v][TOKEN_TAG] = conform_now[v];
       push_tag[VENUES+v][ENTRY_TAG] = conform_now[v] && candidate_ok[v];
+      push_tag[VENUES+v][LATE_TAG] = backlogged_now[v];
     end
   end
 
@@ -616,19 +655,16 @@ module seq_formal
     end
   end
 
-  // Keying rule: a venue with entries on its overflow path or spare tokens
-  // held, and an entry that came through the pool, take the later of the
-  // stamp and the release time
+  // Keying rule: a backlogged venue takes the later of the stamp and the
+  // release time
   logic ok_key_rule;
 
   always_comb begin
-    logic late;
     ok_key_rule = 1'b1;
     for (int v = 0; v < VENUES; v++) begin
-      late = overflow_busy[v] || (spare_held[v] != '0) || through_pool[v][SLOT_W'(release_pointer[v])];
       if (queue_bus.release_take[v]) begin
         ok_key_rule &= release_token[v].venue == venue_t'(v) && release_token[v].key ==
-            ((late && queue_bus.release_stamp[v] < release_time) ? release_time :
+            ((backlogged_now[v] && queue_bus.release_stamp[v] < release_time) ? release_time :
             queue_bus.release_stamp[v]);
       end
     end
@@ -645,7 +681,11 @@ module seq_formal
   logic ok_time;
   logic ok_fifos;
   logic ok_keys_past;
-  logic ok_clear_past;
+  logic ok_floor_past;
+  logic ok_floors;
+  logic ok_heap;
+  logic [NODES:1] arrive_any;
+  stamp_t [NODES:1] arrive_least;
   logic ok_pointers;
   logic ok_candidate_registers;
   logic ok_stamps;
@@ -656,13 +696,15 @@ module seq_formal
   logic ok_watch;
 
   assign fresh_time = (time_ns >= 64'd2) ? time_ns - 64'd2 : '0;
-  assign ok_time = dut.release_time == release_time && dut.fresh_time == fresh_time;
+  assign ok_time = dut.release_time == release_time && dut.fresh_time == fresh_time &&
+      backlog_after == leaf_late_after && backlogged_now == leaf_late;
 
-  // Every tail sits behind a head, and leaves hold their own venue
+  // Every tail sits behind a head, no earlier in the credit tree, and leaves
+  // hold their own venue
   always_comb begin
     ok_fifos = 1'b1;
     for (int n = 1; n <= NODES; n++) begin
-      ok_fifos &= !credit_full[n] || credit_valid[n];
+      ok_fifos &= !credit_full[n] || (credit_valid[n] && credit_head[n].key <= credit_tail[n].key);
       ok_fifos &= !spare_full[n] || spare_valid[n];
     end
     for (int n = 1; n < VENUES; n++) begin
@@ -679,27 +721,91 @@ module seq_formal
     end
   end
 
-  // A merge node keeps the compare of two held heads in a register
+  // A merge node keeps the compare of two held heads in a register, and its
+  // registered pick takes a held head that nothing held or still arriving on
+  // the other side precedes
   always_comb begin
     ok_nodes = 1'b1;
     for (int n = 1; n < VENUES; n++) begin
       if (credit_valid[2*n] && credit_valid[2*n+1]) begin
         ok_nodes &= right_older[n] == (credit_head[2*n+1].key < credit_head[2*n].key);
       end
+      ok_nodes &= !(take_left[n] && take_right[n]);
+      ok_nodes &= !take_left[n] || (credit_valid[2*n] && !right_chosen[n]);
+      ok_nodes &= !take_right[n] || (credit_valid[2*n+1] && right_chosen[n]);
+      if (take_left[n]) begin
+        ok_nodes &= credit_valid[2*n+1] ? !right_older[n] :
+            (!arrive_any[2*n+1] || credit_head[2*n].key <= arrive_least[2*n+1]);
+      end
+      if (take_right[n]) begin
+        ok_nodes &= credit_valid[2*n] ? right_older[n] :
+            (!arrive_any[2*n] || credit_head[2*n+1].key < arrive_least[2*n]);
+      end
     end
   end
 
-  // Credit keys lie before the release time, and clear times not after the
-  // fresh time
+  // Credit keys lie before the release time, and floors not after the fresh
+  // time
   always_comb begin
     ok_keys_past = 1'b1;
     for (int n = 1; n <= NODES; n++) begin
       ok_keys_past &= !credit_valid[n] || credit_head[n].key < release_time;
       ok_keys_past &= !credit_full[n] || credit_tail[n].key < release_time;
     end
-    ok_clear_past = 1'b1;
+    ok_floor_past = 1'b1;
     for (int c = 2; c <= NODES; c++) begin
-      ok_clear_past &= clear_time[c] <= fresh_time;
+      ok_floor_past &= credit_floor[c] <= fresh_time;
+    end
+  end
+
+  // Least key that can still arrive at each position of the credit tree,
+  // from the tokens below it and the unreleased entries in its subtree. An
+  // entry of a backlogged venue, or one that came through the pool, will be
+  // keyed no earlier than the release time.
+  always_comb begin
+    logic [SLOT_W-1:0] index;
+    stamp_t least;
+    for (int v = 0; v < VENUES; v++) begin
+      arrive_any[VENUES+v] = 1'b0;
+      arrive_least[VENUES+v] = '1;
+      for (int i = 0; i < RESERVED; i++) begin
+        index = release_pointer[v][SLOT_W-1:0] + SLOT_W'(i);
+        least = (backlogged_now[v] || slot_refilled[v][index]) ? release_time : slot_stamp[v][index];
+        if (POINTER_W'(i) < unreleased_count[v]) begin
+          arrive_any[VENUES+v] = 1'b1;
+          arrive_least[VENUES+v] = (least < arrive_least[VENUES+v]) ? least : arrive_least[VENUES+v];
+        end
+      end
+    end
+    for (int c = VENUES - 1; c >= 1; c--) begin
+      arrive_any[c] = 1'b0;
+      arrive_least[c] = '1;
+      for (int m = 2 * c; m <= 2 * c + 1; m++) begin
+        if (arrive_any[m] && arrive_least[m] < arrive_least[c]) begin
+          arrive_least[c] = arrive_least[m];
+        end
+        if (credit_valid[m] && credit_head[m].key < arrive_least[c]) begin
+          arrive_least[c] = credit_head[m].key;
+        end
+        if (credit_full[m] && credit_tail[m].key < arrive_least[c]) begin
+          arrive_least[c] = credit_tail[m].key;
+        end
+        arrive_any[c] |= arrive_any[m] || credit_valid[m];
+      end
+    end
+  end
+
+  // Every key that can still arrive at a position is no earlier than its
+  // floor, and no earlier than the tokens held there
+  always_comb begin
+    ok_floors = 1'b1;
+    for (int c = 2; c <= NODES; c++) begin
+      ok_floors &= !arrive_any[c] || arrive_least[c] >= credit_floor[c];
+    end
+    ok_heap = 1'b1;
+    for (int n = 1; n <= NODES; n++) begin
+      ok_heap &= !credit_valid[n] || !arrive_any[n] || arrive_least[n] >= credit_head[n].key;
+      ok_heap &= !credit_full[n] || !arrive_any[n] || arrive_least[n] >= credit_tail[n].key;
     end
   end
 
@@ -745,8 +851,8 @@ module seq_formal
     end
   end
 
-  // Spare tokens held equal those in the spare tree and the parked one, and
-  // every released entry not yet popped has one token
+  // Spare tokens held equal those in the spare tree, and every released entry
+  // not yet popped has one token
   always_comb begin
     int held;
     int tokens;
@@ -761,14 +867,14 @@ module seq_formal
         tokens += int'(credit_valid[n] && credit_head[n].venue == venue_t'(v));
         tokens += int'(credit_full[n] && credit_tail[n].venue == venue_t'(v));
       end
-      ok_spare &= int'(spare_held[v]) == held + int'(parked[v]);
-      ok_tokens &= int'(released_count[v]) == tokens + held + int'(parked[v]);
+      ok_spare &= int'(spare_held[v]) == held;
+      ok_tokens &= int'(released_count[v]) == tokens + held;
     end
   end
 
   // Every unreleased entry accepted within its venue's conforming run is no
-  // earlier than every token on its path and every clear time there, and
-  // later than every token the venue released within the run
+  // earlier than every token on its path, and later than every token the
+  // venue released within the run
   always_comb begin
     logic [SLOT_W-1:0] index;
     token_t entry;
@@ -791,9 +897,6 @@ module seq_formal
             if (n == leaf || above(n, leaf)) begin
               ok_candidates &= !credit_valid[n] || token_not_after(credit_head[n], entry);
               ok_candidates &= !credit_full[n] || token_not_after(credit_tail[n], entry);
-              if (n >= 2) begin
-                ok_candidates &= clear_time[n] <= entry.key;
-              end
             end
           end
         end
@@ -801,8 +904,8 @@ module seq_formal
     end
   end
 
-  // The watched token sits where it is followed, every token ahead of it is
-  // no later, and the clear times above it are no later than its key
+  // The watched token sits where it is followed, and every token ahead of it
+  // is no later
   always_comb begin
     int leaf;
     ok_watch = 1'b1;
@@ -819,62 +922,35 @@ module seq_formal
         if (above(n, 32'(watch_node))) begin
           ok_watch &= !credit_valid[n] || token_not_after(credit_head[n], watch_token);
           ok_watch &= !credit_full[n] || token_not_after(credit_tail[n], watch_token);
-          if (n >= 2) begin
-            ok_watch &= clear_time[n] <= watch_key;
-          end
         end
       end
     end
   end
 
-  // A venue's credit counters match its tokens. Its tokens released on time
-  // are its oldest, no spare token of it is in the tree while one waits, and
-  // while a late credit token waits the venue stays backlogged until a grant
-  // of that token.
+  // A venue's credit counters match its tokens, and the grants left until
+  // its newest token released on time has gone never exceed them
   logic ok_counters;
-  logic [VENUES-1:0] refilled_behind;
-
-  // Find a refilled entry stored no earlier than every token that a grant can
-  // take ahead of the venue's newest late credit token
-  always_comb begin
-    logic [SLOT_W-1:0] index;
-    for (int v = 0; v < VENUES; v++) begin
-      refilled_behind[v] = 1'b0;
-      for (int k = 0; k < RESERVED; k++) begin
-        index = pop_pointer[v][SLOT_W-1:0] + SLOT_W'(k);
-        if (POINTER_W'(k) < stored_count[v] && k + 1 + int'(parked[v]) >= int'(released_count[v]) &&
-            through_pool[v][index]) begin
-          refilled_behind[v] = 1'b1;
-        end
-      end
-    end
-  end
 
   always_comb begin
     int count;
-    int spares;
     ok_counters = 1'b1;
     for (int v = 0; v < VENUES; v++) begin
-      count  = 0;
-      spares = 0;
+      count = 0;
       for (int n = 1; n <= NODES; n++) begin
         count += int'(credit_valid[n] && credit_head[n].venue == venue_t'(v));
         count += int'(credit_full[n] && credit_tail[n].venue == venue_t'(v));
-        spares += int'(spare_valid[n] && spare_head[n].venue == venue_t'(v));
-        spares += int'(spare_full[n] && spare_tail[n].venue == venue_t'(v));
       end
       ok_counters &= int'(credit_held[v]) == count;
-      ok_counters &= (late_left[v] == '0) ? on_time_left[v] == credit_held[v] :
-          late_left[v] == credit_held[v] && on_time_left[v] < credit_held[v];
-      ok_counters &= on_time_left[v] == '0 || spares == 0;
-      ok_counters &= late_left[v] == '0 || overflow_busy[v] || refilled_behind[v];
+      ok_counters &= on_time_left[v] <= credit_held[v];
     end
   end
 
-  // The credit token j places from the front of its venue, while released
-  // on time, stands for the entry j places from the venue's queue head, with
-  // its stamp and its tag. A conforming entry has such a token, and so has
-  // the watched entry, which is the watched token's.
+  // The credit token j places from the front of its venue stands, while the
+  // venue's newest token released on time is at j or behind it, for the entry
+  // j places from the venue's queue head, with its tag, and with its stamp
+  // when released on time. Every token behind that newest one was released
+  // late, and no late token is conforming. A conforming entry has such a
+  // token, and so has the watched entry, which is the watched token's.
   logic ok_entries;
 
   always_comb begin
@@ -883,6 +959,8 @@ module seq_formal
     logic present;
     token_t entry_token;
     logic entry_tag;
+    logic entry_late;
+    logic token_tag;
     logic [SLOT_W-1:0] index;
     ok_entries = 1'b1;
     for (int n = 1; n <= NODES; n++) begin
@@ -890,6 +968,9 @@ module seq_formal
         present = (t == 0) ? credit_valid[n] : credit_full[n];
         entry_token = (t == 0) ? credit_head[n] : credit_tail[n];
         entry_tag = (t == 0) ? tag_head[n][ENTRY_TAG] : tag_tail[n][ENTRY_TAG];
+        entry_late = (t == 0) ? tag_head[n][LATE_TAG] : tag_tail[n][LATE_TAG];
+        token_tag = (t == 0) ? tag_head[n][TOKEN_TAG] : tag_tail[n][TOKEN_TAG];
+        ok_entries &= !present || ((token_tag || !entry_tag) && !(token_tag && entry_late));
         v = int'(entry_token.venue[1:0]);
         rank = int'(t == 1 && credit_head[n].venue == entry_token.venue);
         for (int m = 1; m <= NODES; m++) begin
@@ -900,8 +981,11 @@ module seq_formal
         end
         if (present && rank < int'(on_time_left[v])) begin
           index = pop_pointer[v][SLOT_W-1:0] + SLOT_W'(rank);
-          ok_entries &= entry_token.key == slot_stamp[v][index] && entry_tag == slot_covered[v][index];
+          ok_entries &= (entry_late || entry_token.key == slot_stamp[v][index]) &&
+              entry_tag == slot_covered[v][index];
         end
+        ok_entries &= !present || (rank >= int'(on_time_left[v])) == entry_late ||
+            rank + 1 < int'(on_time_left[v]);
       end
     end
     for (int u = 0; u < VENUES; u++) begin
@@ -934,7 +1018,9 @@ module seq_formal
       a_fifos : assert (ok_fifos);
       a_nodes : assert (ok_nodes);
       a_keys_past : assert (ok_keys_past);
-      a_clear_past : assert (ok_clear_past);
+      a_floor_past : assert (ok_floor_past);
+      a_floors : assert (ok_floors);
+      a_heap : assert (ok_heap);
       a_pointers : assert (ok_pointers);
       a_candidate_registers : assert (ok_candidate_registers);
       a_stamps : assert (ok_stamps);
@@ -945,9 +1031,38 @@ module seq_formal
     end
   end
 
-  // Work conservation
-  always_ff @(posedge clk) begin
-    if (`CHECK_WORK && rst_n && dut.slot && !walk_bus.sweep_take && (dut.credit_root_valid || dut.spare_root_valid)) begin
+  // Latency from acceptance to the grant stage
+  localparam int WORK_LATENCY = RELEASE_DELAY + 1 + LEVELS;
+
+  logic live_slot;
+  logic [VENUES-1:0] holding;
+  logic [VENUES-1:0] waited;
+  stamp_t oldest_stamp[VENUES];
+  stamp_t pop_age;
+
+  assign live_slot = dut.slot && !walk_bus.sweep_take;
+
+  // Find each venue's oldest stored entry, on the overflow path included
+  // An entry's stamp is the time of its acceptance.
+  always_comb begin
+    for (int v = 0; v < VENUES; v++) begin
+      holding[v] = stored_count[v] != '0 || flight_valid[v] || spill_count[v] != '0;
+      if (stored_count[v] != '0) begin
+        oldest_stamp[v] = slot_stamp[v][pop_pointer[v][SLOT_W-1:0]];
+      end else if (flight_valid[v]) begin
+        oldest_stamp[v] = flight_stamp[v];
+      end else begin
+        oldest_stamp[v] = spill_stamp[v][0];
+      end
+      waited[v] = holding[v] && oldest_stamp[v] <= time_ns && time_ns - oldest_stamp[v] >= 64'(WORK_LATENCY);
+    end
+  end
+
+  assign pop_age = time_ns - pop_token.key;
+
+  // Work conservation: no live slot idle while an old entry is stored
+  always_comb begin
+    if (`CHECK_WORK && rst_n && live_slot && waited != '0) begin
       a_work : assert (queue_bus.pop_valid);
     end
   end
@@ -971,7 +1086,9 @@ module seq_formal
       c_spare_grant : cover (watching && queue_bus.pop_valid && !dut.credit_root_valid);
       c_refilled_release : cover (queue_bus.release_take[0] && through_pool[0][SLOT_W'(release_pointer[0])] &&
           !overflow_busy[0]);
-      c_spare_parked : cover (parked != '0);
+      c_spare_refused : cover (dut.spare_root_valid && !dut.spare_root_ready);
+      c_work_on_time : cover (live_slot && queue_bus.pop_valid && pop_age == 64'(WORK_LATENCY));
+      c_work_waited : cover (live_slot && queue_bus.pop_valid && pop_age > 64'(WORK_LATENCY));
     end
   end
 

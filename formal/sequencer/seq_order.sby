@@ -8,54 +8,65 @@
 # does, and no conforming entry of another venue with a later stamp may be
 # issued before it (a_entry_order). An entry whose token is not yet released
 # cannot be passed either, because its conforming venue then holds an older
-# token in the tree, which another choice of the input watches. The keying rule of every release is checked beside the order
-# (a_key_rule).
+# token in the tree, which another choice of the input watches. The keying
+# rule of every release is checked beside the order (a_key_rule).
 #
 # Proof by k-induction at depth 2. The induction step holds with the
-# following invariants, each asserted in every step:
+# following invariants, each asserted in every step. The least key an
+# unreleased entry can still get is its stamp, or the release time when its
+# venue is backlogged or the entry came through the pool.
 #
-#   a_watch                the watched token sits where it is followed, every
-#                          token ahead of it on its path is no later, and every
-#                          clear time above it is no later than its key
+#   a_watch                the watched token sits where it is followed, and
+#                          every token ahead of it on its path is no later
 #   a_candidates           an unreleased entry accepted within its venue's
-#                          conforming run is no earlier than the tokens and
-#                          clear times on its path, and later than the tokens
-#                          the venue released within the run
+#                          conforming run is no earlier than the tokens on its
+#                          path, and later than the tokens the venue released
+#                          within the run
+#   a_floors               every credit token below a position, and the least
+#                          key of every unreleased entry in its subtree, is no
+#                          earlier than the position's floor
+#   a_heap                 the same keys are no earlier than the tokens held
+#                          at the position
 #   a_keys_past            credit keys lie before the release time
-#   a_clear_past           clear times lie no later than the fresh time
+#   a_floor_past           floors lie no later than the fresh time
 #   a_nodes                a merge node's registered compare of two held heads
-#                          equals the compare of those heads
-#   a_fifos                a FIFO tail sits behind a head, and a token lies in
-#                          its own venue's subtree
-#   a_counters             a leaf's counts of its credit tokens, of those
-#                          released on time and of those released late match
-#                          its tokens, no spare token of a venue is in the
-#                          tree while one of its on-time credit tokens waits,
-#                          and a venue with a late credit token waiting has
-#                          entries on its overflow path or a refilled entry
-#                          stored behind every token a grant can take first
-#   a_entries              an on-time credit token stands for the entry as
-#                          far from its venue's queue head as the token is
-#                          from the front of its venue's credit tokens, with
-#                          that entry's stamp and tag, and every conforming
-#                          entry, the watched one included, has such a token
+#                          equals the compare of those heads, and its
+#                          registered pick is a held head that no held head or
+#                          arriving key on the other side precedes
+#   a_fifos                a FIFO tail sits behind a head, no earlier in the
+#                          credit tree, and a token lies in its own venue's
+#                          subtree
+#   a_counters             a leaf's count of its credit tokens matches its
+#                          tokens, and its count of grants left until its
+#                          newest on-time token has gone is no larger
+#   a_entries              while its venue's newest on-time credit token is
+#                          at or behind it, a credit token stands for the
+#                          entry as far from its venue's queue head as the
+#                          token is from the front of its venue's credit
+#                          tokens, with that entry's tag, and with its stamp
+#                          when released on time. The tokens behind the newest
+#                          on-time one are late, no late token is conforming,
+#                          and every conforming entry, the watched one
+#                          included, has such a token
 #   a_tokens, a_spare      a released entry not yet popped has one token, and
 #                          a leaf's spare count equals its spare tokens in the
-#                          tree and the one parked at the leaf
-#   a_time, a_pointers,    the delayed times, the queue pointers and room
-#   a_candidate_registers, flags, the candidate registers and the stamp order
-#   a_stamps               of the reserved queues
+#                          tree
+#   a_time, a_pointers,    the delayed times and each venue's backlog, the
+#   a_candidate_registers, queue pointers and room flags, the candidate
+#   a_stamps               registers and the stamp order of the reserved
+#                          queues
 #
 # The harness has 4 venues and reserved queues of 2 entries. Venues 0 and 2
 # may spill into an overflow path of two entries and refill from it. Any
 # shares and credit caps that a commit accepts are allowed, egress credit
 # returns at random and a sweep runs whenever the environment likes. A venue
-# conforms in a cycle when nothing is on its overflow path, no pool entry
-# waits in its reserved queue, it holds no spare token and it releases no
-# spare token. Time rises by one every cycle and is counted in the full 64
-# bits. Memories are mapped to registers, and registers without a reset start
-# at zero, which only the base case sees. The proof takes about 14 minutes of
-# one core.
+# conforms in a cycle when it is not backlogged as the keying rule defines
+# it, no pool entry waits in its reserved queue, none of its late credit
+# tokens is in the credit tree and it releases no spare token. Time rises by
+# one every cycle and is counted in the full 64 bits. Memories are mapped to
+# registers, and registers without a reset start at zero, which only the base
+# case sees. The proof took 2,051 s (34 minutes) of one core beside other
+# jobs.
 
 [options]
 mode prove
