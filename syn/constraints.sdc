@@ -27,10 +27,34 @@ foreach port [all_inputs -no_clocks] {
 }
 set data_outputs [all_outputs]
 
-set_input_delay -max $input_max -clock port_clk $data_inputs
-set_input_delay -min $input_min -clock port_clk $data_inputs
-set_output_delay -max $output_max -clock port_clk $data_outputs
-set_output_delay -min $output_min -clock port_clk $data_outputs
+# Read the port shares of the consolidator's units in the layout flow
+set unit_port_times {}
+if {[info exists ::env(RESULTS_DIR)] && [info exists ::env(PNR_SETTINGS_DIR)]} {
+  source [file join $::env(PNR_SETTINGS_DIR) .. syn port_budgets.sdc]
+}
+set consolidator_unit [expr {[info exists ::env(DESIGN_NAME)] && [dict exists $unit_port_times $::env(DESIGN_NAME)]}]
+
+# Time a consolidator unit's ports against one of its own registers
+# The router gives the virtual clock one latency for both corners, from the
+# fast corner's earliest arrival at the registers to the slow corner's latest
+# (113 to 210 ps in a sequencer tree, 199 to 450 ps in the quote table). An
+# output is then timed for setup against the fast corner's clock and for hold
+# against the slow corner's, and a unit with a deep tree loses that spread at
+# every output. A reference pin gives each corner the unit's own arrival, as
+# the registers of a neighbour on a balanced tree would see it. The feed
+# handler's units keep the virtual clock.
+set port_clock [list -clock port_clk]
+if {$consolidator_unit} {
+  set port_registers [all_registers -clock_pins]
+  if {[llength $port_registers] > 0} {
+    set port_clock [list -clock clk -reference_pin [lindex $port_registers 0]]
+  }
+}
+
+set_input_delay -max $input_max {*}$port_clock $data_inputs
+set_input_delay -min $input_min {*}$port_clock $data_inputs
+set_output_delay -max $output_max {*}$port_clock $data_outputs
+set_output_delay -min $output_min {*}$port_clock $data_outputs
 
 # Share the period at the ports of the feed handler's ordering units
 # A stream head is compared, taken, written into the window and can settle a
@@ -134,6 +158,53 @@ foreach signal {window.expected_next window.expected_next_limit} {
   }
 }
 
+# Share the period at the ports of the consolidator's units
+# A path between two units is timed in neither layout alone, so each signal
+# that crosses a unit port gets one time in syn/port_budgets.sdc, generated
+# from the port times of the synthesized builds: the middle between the
+# latest arrival at the port and the earliest required time through it, which
+# is the arrival plus half the slack of the worst path through the port. The
+# driving unit takes the rest of the period as its output delay and every
+# reading unit the time as its input delay, so the two add up to the period
+# less the uncertainty. Ports that the same wire joins share one time, ports
+# next to glue keep their own middle, and a port wired straight to a top port
+# takes that port's delay. A port with no timed path in the block keeps the
+# delays above.
+# For hold, the driving unit's minimum output delay and the reading unit's
+# minimum input delay together must not exceed the uncertainty, which stands
+# for the skew between two units, so each side takes half of it.
+# The ports are driven by a BUFx2 and loaded with the 0.51 fF of its input
+# at the slow corner, as a port buffer of the neighbouring unit would be.
+set unit_driving_cell BUFx2_ASAP7_75t_R
+set unit_port_load 0.51
+set unit_port_min [expr {$clock_uncertainty / 2.0}]
+
+if {$consolidator_unit} {
+  set_driving_cell -lib_cell $unit_driving_cell -pin Y [all_inputs -no_clocks]
+  set_load $unit_port_load $data_outputs
+  set_input_delay -min $unit_port_min {*}$port_clock $data_inputs
+  set_output_delay -min $unit_port_min {*}$port_clock $data_outputs
+
+  # Set whole signals first, then the bits that have a time of their own
+  set unit_times [dict get $unit_port_times $::env(DESIGN_NAME)]
+  foreach pass {signal bit} {
+    foreach {signal time} $unit_times {
+      if {[string match {*\[*} $signal] != ($pass eq "bit")} {
+        continue
+      }
+      set ports [get_ports -quiet [string map {[ \\[ ] \\]} $signal]]
+      if {[llength $ports] == 0} {
+        continue
+      }
+      if {[get_property [lindex $ports 0] direction] eq "input"} {
+        set_input_delay -max $time {*}$port_clock $ports
+      } else {
+        set_output_delay -max [expr {$clock_period - $clock_uncertainty - $time}] {*}$port_clock $ports
+      }
+    }
+  }
+}
+
 # Time the reset in the layout flow only
 # The layout flow sets RESULTS_DIR and reads this file once, before floorplan,
 # then carries the constraints on to every later step. Until global placement
@@ -141,6 +212,6 @@ foreach signal {window.expected_next window.expected_next_limit} {
 # after placement buffers it, so its delays hold from placement on. Synthesis
 # would see every register on one unbuffered net, so it gets none.
 if {[info exists ::env(RESULTS_DIR)]} {
-  set_input_delay -max $input_max -clock port_clk [get_ports rst_n]
-  set_input_delay -min $input_min -clock port_clk [get_ports rst_n]
+  set_input_delay -max $input_max {*}$port_clock [get_ports rst_n]
+  set_input_delay -min $input_min {*}$port_clock [get_ports rst_n]
 }
