@@ -124,6 +124,44 @@ $(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:
 $(addprefix pnr-units-,$(PNR_BUILDS)): pnr-units-%:
 	@python3 pnr/units.py split $(call pnr_synth_netlist,$*) $(PNR_DIR)/$* --top $(PNR_TOP_$*) $(PNR_UNITS_$*)
 
+# Time the unit ports of the synthesized consolidator builds and share the period at them
+# laypnr times each build's netlist with its units kept, after sizing the
+# drivers of wide nets, and writes every unit pin's arrival and required time.
+# pnr/port_budgets.py then writes the budgets that the constraints read. Run
+# it after make pnr-synth-nbbo pnr-synth-montage and their pnr-units, and
+# commit the new syn/port_budgets.sdc.
+PNR_BUDGET_BUILDS ?= $(BUILDS)
+PNR_BUDGETS ?= syn/port_budgets.sdc
+PNR_PORT_DRIVER ?= BUFx2_ASAP7_75t_R
+PNR_PORT_LOAD ?= 0.51
+PNR_PORT_UNCERTAINTY ?= 50
+PNR_THROUGH_MARGIN ?= 50
+ASAP7_LEF_DIR ?= $(FLOW_HOME)/platforms/asap7/lef
+PNR_TIMING_LEFS ?= $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef $(ASAP7_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef \
+  $(ASAP7_LEF_DIR)/fakeregfile_128x64.lef $(ASAP7_LEF_DIR)/fakeregfile_64x64.lef
+
+.PHONY: pnr-budgets $(addprefix pnr-port-times-,$(PNR_BUDGET_BUILDS))
+
+pnr-budgets: $(addprefix pnr-port-times-,$(PNR_BUDGET_BUILDS))
+	@python3 pnr/port_budgets.py $(PNR_DIR) $(PNR_BUDGET_BUILDS) --uncertainty $(PNR_PORT_UNCERTAINTY) \
+	  --through-margin $(PNR_THROUGH_MARGIN) --out $(PNR_BUDGETS)
+
+$(addprefix pnr-port-times-,$(PNR_BUDGET_BUILDS)): pnr-port-times-%:
+	@test -x "$(LAYPNR)" || { echo "pnr-budgets: the router is not installed"; exit 1; }
+	@test -f $(call pnr_synth_netlist,$*) -a -f $(PNR_DIR)/$*/units.txt \
+	  || { echo "pnr-budgets: no netlist or unit list of $*, run make pnr-synth-$* pnr-units-$*"; exit 1; }
+	@echo "pnr-budgets: timing the unit ports of $*, log in $(PNR_DIR)/$*/port_times.log"
+	@start=$$(date +%s); \
+	PORT_TIMES_LEFS="$(PNR_TIMING_LEFS)" PORT_TIMES_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" \
+	PORT_TIMES_NETLIST=$(call pnr_synth_netlist,$*) PORT_TIMES_TOP=$(PNR_TOP_$*) PORT_TIMES_SDC=$(PNR_SDC) \
+	PORT_TIMES_UNITS=$(PNR_DIR)/$*/units.txt PORT_TIMES_OUT=$(PNR_DIR)/$*/port_times.txt \
+	PORT_TIMES_DRIVER=$(PNR_PORT_DRIVER) PORT_TIMES_LOAD=$(PNR_PORT_LOAD) \
+	  $(LAYPNR) -exit pnr/port_times.tcl > $(PNR_DIR)/$*/port_times.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/$*/port_times.log; echo "pnr-budgets: timing of $* failed"; exit 1; }; \
+	grep -q "^port_times: [0-9]* unit pins and [0-9]* units written" $(PNR_DIR)/$*/port_times.log \
+	  || { tail -n 20 $(PNR_DIR)/$*/port_times.log; echo "pnr-budgets: timing of $* wrote no pins"; exit 1; }; \
+	echo "pnr-budgets: $* timed in $$(( $$(date +%s) - start )) s"
+
 # Lay out every planned unit, the largest first
 pnr-layouts: $(addprefix pnr-layout-,$(pnr_layouts))
 
