@@ -6,14 +6,18 @@ only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan, also by
 reading alone, added the R2 cases. Every DR and R2 row held for the plan as it
 was written, and the fix named in the row is the one the design carries, apart
-from DR-5, whose fix R2-2 replaced. Later changes to the design's structure
+from DR-5, whose fix R2-2 replaced, and R7-1 to R7-3, whose fixes R8-1
+replaced. Later changes to the design's structure
 were reviewed the same way: R3-1 and R4-1 are faults found in the design, and
 R5-1 records a review of the registered merge node that found none. The R6
 rows are faults in the specification's sequencer promises, found by
 top-level tests written from the specification alone. The R7 rows are
 faults of the sequencer found by reasoning about its keying rules and then
 reached by directed unit tests and a bounded search, and R7-3 a hang that
-the first fix of them brought in, found by the top-level tests. The last
+the first fix of them brought in, found by the top-level tests. The R8 rows
+are faults of the sequencer found by top-level tests of work conservation,
+and R8-4 to R8-7 by a review of their fix that worked cases through the
+design and ran them in a copy of the sequencer's testbench. The last
 column names the test, proof or assertion that exercises the case, and what it
 showed when it was last run.
 
@@ -322,6 +326,103 @@ Findings
      - Top-level ``egress_credit_stop_montage`` (hung before the fix) and
        ``egress_credit_stop``, the unit tests of R7-1 and R7-2, and the
        sequencer proofs. Pass.
+   * - R8-1
+     - Venue 4 alone sends 25 updates on consecutive cycles (SHARE 14,
+       CREDIT_MAX 8). Its ninth token is a spare token, parked at the leaf
+       until the last on-time credit token is granted, and then climbs the
+       spare tree, and the venue releases no credit token while it holds
+       spare tokens. Every switch between the two kinds costs about five
+       idle slots, and the 25 beats leave over 50 cycles.
+     - serious
+     - No release is held back. A spare token enters its tree at once, and
+       the spare root instead waits while its venue has an on-time credit
+       token in the credit tree, which keeps R7-1's order. A venue with a
+       late credit token in the credit tree is not conforming, which
+       replaces the holds of R7-2. The fixes of R7-1 to R7-3 are replaced by
+       these.
+     - Top-level ``work_one_venue`` and ``work_one_venue_lengths`` in both
+       builds (latency 45 and 58 cycles against 20 and 33 before the fix),
+       unit test ``unit_sequencer_one_venue_burst``,
+       ``unit_sequencer_spare_after_conforming`` and ``a_spare_hold`` in the
+       sequencer checker. Pass.
+   * - R8-2
+     - Venues 0 to 7 send bursts of 10 updates at one a cycle every 100
+       cycles. A leaf that cannot release raised its credit tree request
+       anyway, which froze the clear time of its subtree, so lone heads on
+       the path to the root waited for tens of cycles: 881 of 8,000 updates
+       dropped and 2,984 idle cycles while old entries waited.
+     - serious
+     - A leaf requests a tree only for the token it pushes in that cycle. A
+       venue stays backlogged while an entry that was releasable in a
+       backlogged cycle waits, so a token released after such a wait is
+       keyed late and never enters below a floor that its tree has passed.
+     - Top-level ``work_eight_bursts``, ``work_random_0_9`` and
+       ``work_random_1_09`` in both builds (drops and idle cycles before the
+       fix), ``isolation_switching`` and ``isolation_shared_held`` at three
+       seeds each in both builds with the isolation assertion on, and
+       ``a_work_conserving``. Pass.
+   * - R8-3
+     - A subtree that is never empty keeps an old clear time, so a lone head
+       on the other side waits for every younger token climbing there. A
+       stream of venue 0 with a gap of a few cycles held a lone venue 8
+       token at the root for that gap, with the root empty.
+     - serious
+     - The clear time is replaced by a floor per position: the older of the
+       children's staying heads and floors, a cycle late, and at a leaf the
+       candidate's key or the fresh time. A lone head passes when its key is
+       before the sibling's floor.
+     - Unit test ``unit_sequencer_lone_head_floor``, the node checker's
+       decision assertions, and the order and clear-order assertions of
+       the sequencer checker. Pass.
+   * - R8-4
+     - Found by a review of the first floor. Venue 2 accepts an entry in
+       cycle t and venue 0 one in cycle t + 1. Venue 2's lone head meets a
+       left floor equal to its own key, the fresh time that the floor's lag
+       looks back to, and waits a cycle, so slot t + 8 is idle. A head that
+       had just climbed out of a subtree also stayed in that subtree's floor
+       for a cycle, and so did a candidate released in the cycle its leaf
+       floor was taken.
+     - serious
+     - A floor takes each child's head as it stays for the next cycle. A
+       floor that no token not yet in sight can equal is open, and a right
+       head equal to an open left floor passes. A leaf that has held a
+       candidate floors at its candidate's key until it has none left.
+     - ``throughput_random_20k`` (one idle cycle with the first floor) and
+       the top-level tests of R8-2. Pass.
+   * - R8-5
+     - The specification promised work conservation only for a releasable
+       entry whose token had reached the grant stage, and the checker and
+       the proof asked for a grant only while a root held a token, so both
+       would pass on a sequencer that never released a token.
+     - minor
+     - The specification states work conservation against the latency of 8
+       cycles from acceptance to the grant stage (6 at the proofs' size),
+       and ``a_work_conserving`` asserts exactly that from the stores of
+       the ingress.
+     - ``a_work_conserving`` in every simulation and ``sequencer/seq_work``
+       (see the README's proof table).
+   * - R8-6
+     - Found by the same review. With the time input standing still, equal
+       keys go to the lower venue, so venue 8's lone head waited 400 cycles
+       while venue 0 sent every 4 cycles within its share.
+     - minor
+     - Specification only. Work conservation is promised while the time
+       input increases in every cycle, as Order and Isolation are.
+     - None in the project. The review's own simulation showed the wait.
+   * - R8-7
+     - Found by the same review. Venue 1 (CREDIT_MAX 1, SHARE 64) sends one
+       entry every 4 cycles and keeps to the arrival rule, while venues 2 and
+       3 send 16 older entries each. Venue 1's tokens fill its leaf FIFO,
+       its balance sits at the cap and loses what it earns, and it then
+       releases a spare token, so an entry of venue 4 stamped later is
+       issued before venue 1's.
+     - serious
+     - None yet. The specification says that the arrival rule gives the
+       credit when an entry becomes releasable, but not at its release. A
+       token would have to take its kind and pay when its entry becomes
+       releasable. Listed in the known issues of the README.
+     - Top-level ``held_leaf_order_2``, ``_4``, ``_6`` and ``_8`` in both
+       builds, which fail and are listed as known failures.
 
 Feed handler
 ------------

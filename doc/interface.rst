@@ -203,23 +203,25 @@ two tokens at every leaf, and a venue releases a token in every cycle in which
 it has a releasable entry and its leaf FIFO in that token's tree has room.
 Nothing else holds a release back.
 
-A venue is backlogged in a cycle when it has entries on its overflow path, an
-entry that came through the pool waits in its reserved queue, or it holds spare
-tokens (released and not yet granted). It is also backlogged in the cycle
-after any cycle in which it was backlogged and had an entry waiting for its
-release, so it stays backlogged until the cycle after the first cycle in
-which it was backlogged with nothing to release.
+A venue is backlogged in a cycle when it has entries on its overflow path,
+its next entry to release came through the pool, or it holds spare tokens
+(released and not yet granted). It is also backlogged in the cycle after any
+cycle in which it was backlogged and had an entry waiting for its release, so
+it stays backlogged until the cycle after the first cycle in which it was
+backlogged with nothing to release.
 
 A token's key is the stamp of its entry. The tokens of a backlogged venue are
 keyed by the later of the stamp and the value ``time_ns`` had three cycles
 before the release. That value is the stamp of a beat that becomes releasable
 in the same cycle, so a backlogged venue can neither use the age of its
 backlog to pass a fresh token nor carry a key older than a token released
-after it. An entry that was releasable while its venue was backlogged is keyed
-this way even when its venue has emptied its overflow path and holds no spare
-token by the time of its release, because its tree may have passed younger
-tokens in the meantime. A token keyed by its stamp because its venue was not
-backlogged is on time, and every other token is late.
+after it. An entry that was releasable while its venue was
+backlogged is keyed this way even when its venue has emptied its overflow path
+and holds no spare token by the time of its release, because its tree may have
+passed younger tokens in the meantime. An entry that came through the pool is
+keyed this way too, because it is its venue's next entry to release when it is
+released. A token keyed by its stamp because its venue was not backlogged is
+on time, and every other token is late.
 
 A spare token is not granted while a credit token that its venue released on
 time is still in the credit tree. A grant pops the venue's oldest entry, which
@@ -241,16 +243,21 @@ t + 8: its token is released in cycle t + 3 and passes the leaf FIFO and the
 four tree levels in one cycle each.
 
 A venue is conforming over an interval when, throughout it, it is not
-backlogged, none of its late credit tokens is in the credit tree, and every
-token it releases is a credit token. A token released within such an interval
-is a conforming token. The Order guarantee speaks of entries whose venue is
+backlogged, no entry that came through the pool waits in its reserved queue,
+none of its late credit tokens is in the credit tree, and every token it
+releases is a credit token. A token released within such an interval is a
+conforming token. The Order guarantee speaks of entries whose venue is
 conforming from their acceptance until the release of their token. An entry
 accepted while its venue conforms but released after the venue has started to
-spill is keyed as backlogged and is not covered. With egress never held, every
-cycle after initialization is a slot, and a venue that never has more than
-RESERVED_DEPTH entries waiting and whose arrivals in every window of n cycles
-since initialization number at most ``CREDIT_MAX[v] + n * SHARE[v] / 256`` is
-conforming throughout.
+spill is keyed as backlogged and is not covered. With egress never held, every cycle after initialization is a slot, and a
+venue that never has more than RESERVED_DEPTH entries waiting and whose
+arrivals in every window of n cycles since initialization number at most
+``CREDIT_MAX[v] + n * SHARE[v] / 256`` has the credit for each of its tokens
+when the token's entry becomes releasable. A token pays at its release,
+though, and a release waits while the venue's leaf FIFO is full. The balance
+stays at its cap meanwhile and loses what the venue earns, so such a venue
+can still run short and release a spare token after its leaf FIFO has been
+full (see the known issues of the README).
 
 The sequencer guarantees the following while the time input increases in every
 cycle:
@@ -265,13 +272,14 @@ cycle:
   allows for the tokens a non-conforming venue can hold in its leaf and in the
   node FIFOs on its path. It is measured by the testbenches and asserted in
   simulation. The proof at 4 venues is bounded (see the README's proof table).
-
-The sequencer is work-conserving, whatever the time input does:
-
 * Work conservation. No live slot is left idle while an entry that was
   accepted 8 or more cycles earlier is stored and has not yet been granted.
   The 8 cycles are the latency to the grant stage given above. At the 4 venues
   and 2 tree levels of the proofs this latency is 6 cycles.
+
+With the time input standing still, equal keys go to the lower venue, so a
+venue can wait for as long as lower venues keep sending, and a live slot can
+then be idle while its entry waits.
 
 Entries of non-conforming venues are issued in an order that this document
 leaves free, apart from each venue's own arrival order. A checker of the egress
