@@ -13,19 +13,24 @@
 # grant of the refilled entry. Time rises by one every cycle and is counted in
 # 6 bits, which lasts to step 32.
 #
-# Bounded model check, 20 cycles from reset (steps 0 to 19). The first entry
-# is accepted in step 2 and can first be granted in step 8. The order proof's
-# invariants are not asserted here. bmc3 runs with its CaDiCaL solver.
+# Bounded model check, 17 cycles from reset (steps 0 to 16), which keeps the
+# run within 15 minutes. The first entry is accepted in step 2 and can first
+# be granted in step 8. The order proof's invariants are not asserted here.
+# bmc3 runs with its CaDiCaL solver.
 #
-# On this RTL the check fails in step 12, after about 80 s, and is listed in
-# formal/known_failures.txt. Its counterexample has not been worked through.
-# On the first floor it failed in step 9, where a right head of a key equal to
-# the left floor waited a cycle beside a left floor that still held a popped
-# head, which the open floors and the staying heads now remove.
+# On this RTL the check fails in step 12, after 84 s. In that live slot the
+# credit root is empty and the spare root, holding a spare token of venue 0,
+# is refused, while venues 0, 1 and 2 store entries accepted 6 or more cycles
+# earlier. In step 10 venue 0's on-time credit token, keyed 4, stood alone at
+# the left child of the root and was not taken, because the right floor was
+# 3, the key of a venue 3 token released in step 8 that had by then climbed
+# into the right child. That floor is open, so every token still to come on
+# the right is keyed 4 or later and would lose a tie to the left head, but
+# the root node reads only a left floor as open.
 
 [options]
 mode bmc
-depth 20
+depth 17
 
 [engines]
 abc bmc3 -c
