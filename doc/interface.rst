@@ -478,7 +478,8 @@ before the copy, or in the cycle of the copy, has left the block, as a beat
 accepted on the egress port or as a suppressed result. It clears in the second
 cycle after the last of these beats is accepted, or in the cycle in which the
 last of these suppressed results would have been first valid on an idle
-egress, whichever is later. Once it is clear, no
+egress, whichever is later. When no such op is in the block, it is set
+during the one cycle after the copy only. Once it is clear, no
 beat of an older epoch can appear. A commit while COMMIT_PENDING is set
 extends it to the ops issued before the newer commit.
 
