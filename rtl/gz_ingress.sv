@@ -29,10 +29,13 @@ module gz_ingress #(
   // Lane to storage
   logic [NUM_VENUES-1:0] handshake;
   logic [NUM_VENUES-1:0] room;
+  logic [NUM_VENUES-1:0] room_for_two;
   logic [NUM_VENUES-1:0] refill_room;
   logic [NUM_VENUES-1:0] write_valid;
   entry_t [NUM_VENUES-1:0] write_entry;
   logic [NUM_VENUES-1:0] spill_valid;
+  logic [NUM_VENUES-1:0] spill_request;
+  logic [NUM_VENUES-1:0] spill_move;
   entry_t [NUM_VENUES-1:0] spill_entry;
   logic [NUM_VENUES-1:0] spill_grant;
   logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count;
@@ -40,11 +43,14 @@ module gz_ingress #(
   logic [NUM_VENUES-1:0] release_refilled;
   logic [NUM_VENUES-1:0] pop;
 
-  // Pool to reserved queues
+  // Pool and spill registers to reserved queues
   logic [NUM_VENUES-1:0] refill_grant;
   logic land_valid;
   logic [VENUE_INDEX_W-1:0] land_venue;
   entry_t land_entry;
+  logic [NUM_VENUES-1:0] reserve;
+  logic [NUM_VENUES-1:0] landing;
+  entry_t [NUM_VENUES-1:0] landing_entry;
 
   // Heads
   entry_t [NUM_VENUES-1:0] head_entry;
@@ -81,9 +87,11 @@ module gz_ingress #(
         .resync(config_bus.resync[v]),
         .pool_limit(config_bus.active.pool_limit[v]),
         .room(room[v]),
+        .room_for_two(room_for_two[v]),
         .write_valid(write_valid[v]),
         .write_entry(write_entry[v]),
         .spill_valid(spill_valid[v]),
+        .spill_move(spill_move[v]),
         .spill_entry(spill_entry[v]),
         .spill_grant(spill_grant[v]),
         .pool_count(pool_count[v]),
@@ -98,6 +106,13 @@ module gz_ingress #(
         .depth(events.depth[v])
     );
 
+    // Land a moved spill register like a refill
+    // A move reserves its slot and lands in one cycle. It needs no refill
+    // in flight, so it never meets a refill or a landing of its venue.
+    assign reserve[v] = refill_grant[v] || spill_move[v];
+    assign landing[v] = (land_valid && (land_venue == VENUE_INDEX_W'(v))) || spill_move[v];
+    assign landing_entry[v] = spill_move[v] ? spill_entry[v] : land_entry;
+
     gz_ingress_reserved #(
         .RESERVED_DEPTH(RESERVED_DEPTH)
     ) u_reserved (
@@ -105,10 +120,11 @@ module gz_ingress #(
         .rst_n(rst_n),
         .write_valid(write_valid[v]),
         .write_entry(write_entry[v]),
-        .refill_reserve(refill_grant[v]),
-        .land_valid(land_valid && (land_venue == VENUE_INDEX_W'(v))),
-        .land_entry(land_entry),
+        .refill_reserve(reserve[v]),
+        .land_valid(landing[v]),
+        .land_entry(landing_entry[v]),
         .room(room[v]),
+        .room_for_two(room_for_two[v]),
         .refill_room(refill_room[v]),
         .release_take(queue.release_take[v]),
         .unreleased(queue.unreleased[v]),
@@ -125,13 +141,16 @@ module gz_ingress #(
   assign queue.backlogged = overflow_busy | release_refilled;
 
   // Shared pool
+  // A spill register that moves to its reserved queue asks for no pool entry.
+  assign spill_request = spill_valid & ~spill_move;
+
   gz_pool #(
       .NUM_VENUES(NUM_VENUES),
       .POOL_DEPTH(POOL_DEPTH)
   ) u_pool (
       .clk(clk),
       .rst_n(rst_n),
-      .spill_valid(spill_valid),
+      .spill_valid(spill_request),
       .spill_entry(spill_entry),
       .spill_grant(spill_grant),
       .refill_room(refill_room),

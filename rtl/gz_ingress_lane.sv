@@ -19,11 +19,13 @@ module gz_ingress_lane #(
 
     // Reserved queue
     input logic room,
+    input logic room_for_two,
     output logic write_valid,
     output gz_pkg::entry_t write_entry,
 
     // Overflow path
     output logic spill_valid,
+    output logic spill_move,
     output gz_pkg::entry_t spill_entry,
     input logic spill_grant,
     input logic [POOL_COUNT_W-1:0] pool_count,
@@ -110,6 +112,7 @@ module gz_ingress_lane #(
   entry_t place_entry;
   logic gap_note;
   logic spill_free;
+  logic move_room;
   logic [OCCUPANCY_W-1:0] occupancy;
   logic under_limit;
   logic to_spill;
@@ -238,11 +241,27 @@ module gz_ingress_lane #(
     end
   end
 
+  // Move the spill register to the reserved queue once the pool is clear
+  // With no pool entry and no refill in flight the entry lands at once instead
+  // of passing the pool, so a venue that lives in the pool returns to direct
+  // writes at its next arrival gaps. The room test looks a cycle back at room
+  // for two, which keeps the reserved queue's flags off the path into the
+  // spill arbiter.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      move_room <= 1'b0;
+    end else begin
+      move_room <= room_for_two;
+    end
+  end
+
+  assign spill_move = spill_valid && (pool_count == '0) && move_room;
+
   // Choose reserved queue, spill register or drop
-  // The spill register can take a new entry in the cycle its old one is
-  // written to the pool, so a lone venue in the pool keeps one entry a cycle.
+  // The spill register can take a new entry in the cycle its old one leaves,
+  // so a lone venue in the pool keeps one entry a cycle.
   assign overflow_busy = spill_valid || (pool_count != '0);
-  assign spill_free = !spill_valid || spill_grant;
+  assign spill_free = !spill_valid || spill_grant || spill_move;
   assign occupancy = OCCUPANCY_W'(pool_count) + OCCUPANCY_W'(spill_valid);
   assign under_limit = (occupancy < OCCUPANCY_W'(pool_limit));
   assign write_valid = place_request && room && !overflow_busy;
@@ -274,7 +293,7 @@ module gz_ingress_lane #(
       spill_valid <= 1'b0;
     end else if (to_spill) begin
       spill_valid <= 1'b1;
-    end else if (spill_grant) begin
+    end else if (spill_grant || spill_move) begin
       spill_valid <= 1'b0;
     end
   end

@@ -17,6 +17,7 @@ module gz_ingress_reserved #(
     input logic land_valid,
     input gz_pkg::entry_t land_entry,
     output logic room,
+    output logic room_for_two,
     output logic refill_room,
 
     // Release and pop
@@ -39,7 +40,6 @@ module gz_ingress_reserved #(
   logic [POINTER_W-1:0] alloc_next;
   logic [POINTER_W-1:0] pop_next;
   logic [POINTER_W-1:0] used_next;
-  logic room_for_two;
   logic [POINTER_W-1:0] release_after;
   logic store;
   gz_pkg::stamp_t store_stamp;

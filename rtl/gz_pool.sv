@@ -88,10 +88,19 @@ module gz_pool #(
   logic [READ_LATENCY-1:0] land_pipe_valid;
   logic [READ_LATENCY-1:0][VENUE_INDEX_W-1:0] land_pipe_venue;
   logic [ENTRY_W-1:0] read_data;
+  logic ram_land_next;
+  logic forward_next;
+  logic forward_valid;
+  entry_t forward_entry;
 
   // Check the depth is a power of two
   if ((POOL_DEPTH & (POOL_DEPTH - 1)) != 0) begin : g_depth_check
     $error("POOL_DEPTH must be a power of two");
+  end
+
+  // Check the read latency that the forwarded landing assumes
+  if (READ_LATENCY != 1) begin : g_latency_check
+    $error("the forwarded landing needs a data RAM read latency of one cycle");
   end
 
   // Pick the entry for a spill write
@@ -317,12 +326,35 @@ module gz_pool #(
       .read_data(read_data)
   );
 
+  // Forward a refill of the entry spilled in the cycle before
+  // Such a refill lands in its own cycle from a copy of the spill data, one
+  // cycle ahead of the RAM, but only when no RAM read lands then, so the one
+  // landing port is never asked for twice. It shortens the overflow path of a
+  // venue that lives in the pool at each of its arrival gaps.
+  assign ram_land_next = refill_go && !forward_valid;
+  assign forward_next = go_ahead && !ram_land_next
+      && ((grant_ahead & spill_grant & (~listed | (refill_grant & single))) != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      forward_valid <= 1'b0;
+    end else begin
+      forward_valid <= forward_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (spill_go) begin
+      forward_entry <= spill_data;
+    end
+  end
+
   // Track refills until their data arrives
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       land_pipe_valid <= '0;
     end else begin
-      land_pipe_valid[0] <= refill_go;
+      land_pipe_valid[0] <= ram_land_next;
       for (int stage = 1; stage < READ_LATENCY; stage++) begin
         land_pipe_valid[stage] <= land_pipe_valid[stage-1];
       end
@@ -336,8 +368,8 @@ module gz_pool #(
     end
   end
 
-  assign land_valid = land_pipe_valid[READ_LATENCY-1];
-  assign land_venue = land_pipe_venue[READ_LATENCY-1];
-  assign land_entry = entry_t'(read_data);
+  assign land_valid = land_pipe_valid[READ_LATENCY-1] || forward_valid;
+  assign land_venue = forward_valid ? refill_venue : land_pipe_venue[READ_LATENCY-1];
+  assign land_entry = forward_valid ? forward_entry : entry_t'(read_data);
 
 endmodule

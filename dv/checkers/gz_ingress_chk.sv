@@ -33,11 +33,13 @@ module gz_ingress_chk #(
     input logic [NUM_VENUES-1:0] refill_room,
     input logic [NUM_VENUES-1:0] spill_valid,
     input logic [NUM_VENUES-1:0] spill_grant,
+    input logic [NUM_VENUES-1:0] spill_move,
     input logic alloc_ready,
     input logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count,
     input logic [NUM_VENUES-1:0] refill_grant,
     input logic land_valid,
     input logic [VENUE_INDEX_W-1:0] land_venue,
+    input logic land_forwarded,
 
     // Pool internals
     input logic ram_write,
@@ -96,7 +98,8 @@ module gz_ingress_chk #(
       released_unpopped <= '0;
     end else begin
       for (int v = 0; v < NUM_VENUES; v++) begin
-        reserved_used[v] <= reserved_used[v] + COUNT_W'(write_valid[v] || refill_grant[v])
+        reserved_used[v] <= reserved_used[v]
+            + COUNT_W'(write_valid[v] || refill_grant[v] || spill_move[v])
             - COUNT_W'(pop_valid && (pop_venue == VENUE_INDEX_W'(v)));
         released_unpopped[v] <= released_unpopped[v] + COUNT_W'(release_take[v])
             - COUNT_W'(pop_valid && (pop_venue == VENUE_INDEX_W'(v)));
@@ -131,8 +134,8 @@ module gz_ingress_chk #(
       released_slot <= '0;
     end else begin
       for (int v = 0; v < NUM_VENUES; v++) begin
-        if (write_valid[v] || landing[v]) begin
-          through_pool[v][stored_slot[v]] <= landing[v];
+        if (write_valid[v] || landing[v] || spill_move[v]) begin
+          through_pool[v][stored_slot[v]] <= landing[v] || spill_move[v];
           stored_slot[v] <= stored_slot[v] + 1'b1;
         end
         if (release_take[v]) begin
@@ -148,7 +151,7 @@ module gz_ingress_chk #(
       spill_wait <= '0;
     end else begin
       for (int v = 0; v < NUM_VENUES; v++) begin
-        if (!spill_valid[v] || spill_grant[v]) begin
+        if (!spill_valid[v] || spill_grant[v] || spill_move[v]) begin
           spill_wait[v] <= '0;
         end else if (alloc_ready) begin
           spill_wait[v] <= spill_wait[v] + 1'b1;
@@ -268,7 +271,8 @@ module gz_ingress_chk #(
     end
 
     a_store_needs_room :
-    assert property (@(posedge clk) disable iff (!rst_n) (write_valid[v] || refill_grant[v]) |-> room[v])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (write_valid[v] || refill_grant[v] || spill_move[v]) |-> room[v])
     else begin
       failures++;
       $error("venue %0d stored without room", v);
@@ -307,9 +311,19 @@ module gz_ingress_chk #(
       $error("venue %0d entry bypassed its own overflow path", v);
     end
 
+    a_spill_moved_when_clear :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        spill_move[v] |-> (spill_valid[v] && !spill_grant[v] && !write_valid[v]
+            && !refill_grant[v] && !landing[v] && (pool_count[v] == '0)
+            && (refills_in_flight[v] == '0)))
+    else begin
+      failures++;
+      $error("venue %0d spill register moved past its own pool entries", v);
+    end
+
     a_pool_limit :
     assert property (@(posedge clk) disable iff (!rst_n) (spill_valid[v] && $past(
-        !spill_valid[v] || spill_grant[v]
+        !spill_valid[v] || spill_grant[v] || spill_move[v]
     )) |-> $past(
         (COUNT_W'(pool_count[v]) + COUNT_W'(spill_valid[v])) < COUNT_W'(pool_limit[v])
     ))
@@ -485,12 +499,22 @@ module gz_ingress_chk #(
     $error("venue %0d refilled pool entry %0d out of spill order", refill_venue, ram_read_index);
   end
 
+  // A forwarded refill lands in the cycle of its read
   a_land_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      land_valid |-> (land_entry == entry_data[landing_index]))
+      land_valid |-> (land_entry == entry_data[land_forwarded ? ram_read_index : landing_index]))
   else begin
     failures++;
-    $error("venue %0d landed data other than pool entry %0d held", land_venue, landing_index);
+    $error("venue %0d landed data other than pool entry %0d held", land_venue,
+           land_forwarded ? ram_read_index : landing_index);
+  end
+
+  a_forward_with_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_forwarded |-> (ram_read && (land_venue == refill_venue)))
+  else begin
+    failures++;
+    $error("forwarded landing without a refill read of venue %0d", land_venue);
   end
 
 endmodule
@@ -518,11 +542,13 @@ bind gz_ingress gz_ingress_chk #(
     .refill_room(refill_room),
     .spill_valid(spill_valid),
     .spill_grant(spill_grant),
+    .spill_move(spill_move),
     .alloc_ready(u_pool.alloc_ready),
     .pool_count(pool_count),
     .refill_grant(refill_grant),
     .land_valid(land_valid),
     .land_venue(land_venue),
+    .land_forwarded(u_pool.forward_valid),
     .ram_write(u_pool.spill_go),
     .ram_write_index(u_pool.alloc_index),
     .ram_read(u_pool.refill_go),

@@ -1,6 +1,7 @@
 # Reachability of the pool corner cases: one venue holding all 8 entries, a
 # refill meeting a spill on a one-entry list, a spill handed the pending
-# entry, a push and pop on a one-entry free list, and a full pool drained.
+# entry, a push and pop on a one-entry free list, a refill landed from the
+# spill copy, and a full pool drained.
 # Cover, 20 cycles from reset, same harness as gz_pool. The last goal is
 # reached at step 17.
 [options]

@@ -51,12 +51,16 @@ module gz_pool_formal #(
   tag_count_t [NUM_VENUES-1:0] spilled;
   tag_count_t [NUM_VENUES-1:0] landed;
   logic [NUM_VENUES-1:0] landing;
+  logic [NUM_VENUES-1:0] ram_landing;
 
+  // A forwarded refill lands while its entry is still its list's head, so
+  // only a landing from the RAM is counted apart from the list
   always_comb begin
     for (int v = 0; v < NUM_VENUES; v++) begin
       spill_entry[v] = '0;
       spill_entry[v].symbol[TAG_W-1:0] = {spilled[v], VENUE_INDEX_W'(v)};
       landing[v] = land_valid && (land_venue == VENUE_INDEX_W'(v));
+      ram_landing[v] = dut.land_pipe_valid[0] && (dut.land_pipe_venue[0] == VENUE_INDEX_W'(v));
     end
   end
 
@@ -213,7 +217,10 @@ module gz_pool_formal #(
       assert (dut.free_list_empty == (dut.free_count == '0));
       assert (dut.free_list_single == (dut.free_count == POOL_COUNT_W'(1)));
       if (!dut.free_list_empty) assert (dut.free_first == dut.free_list[free_head]);
-      assert (land_valid == dut.free_pending_valid);
+      assert (land_valid == (dut.land_pipe_valid[0] || dut.forward_valid));
+      assert (!(dut.land_pipe_valid[0] && dut.forward_valid));
+      if (dut.land_pipe_valid[0]) assert (dut.free_pending_valid);
+      if (dut.forward_valid) assert (dut.refill_go);
       assert (dut.refill_grant == (dut.refill_go ? NUM_VENUES'(1) << dut.refill_venue : '0));
       if (dut.refill_go) begin
         assert (dut.listed[dut.refill_venue]);
@@ -223,7 +230,7 @@ module gz_pool_formal #(
         assert (dut.list_count[v] <= POOL_COUNT_W'(POOL_DEPTH));
         assert (dut.listed[v] == (dut.list_count[v] != '0));
         assert (dut.single[v] == (dut.list_count[v] == POOL_COUNT_W'(1)));
-        assert (pool_count[v] == dut.list_count[v] + POOL_COUNT_W'(landing[v]));
+        assert (pool_count[v] == dut.list_count[v] + POOL_COUNT_W'(ram_landing[v]));
         if (dut.listed[v]) begin
           assert (dut.list_head[v] == queue[v][0]);
           assert (dut.list_tail[v] == queue[v][POOL_INDEX_W'(dut.list_count[v] - 1'b1)]);
@@ -246,15 +253,16 @@ module gz_pool_formal #(
   always_comb begin
     if (rst_n) begin
       for (int v = 0; v < NUM_VENUES; v++) begin
-        assert (spilled[v] == landed[v] + tag_count_t'(landing[v]) + tag_count_t'(dut.list_count[v]));
+        assert (spilled[v] == landed[v] + tag_count_t'(ram_landing[v]) + tag_count_t'(dut.list_count[v]));
         for (int k = 0; k < POOL_DEPTH; k++) begin
           if (POOL_COUNT_W'(k) < dut.list_count[v]) begin
             assert (stored_tag[queue[v][k]]
-                == {landed[v] + tag_count_t'(landing[v]) + tag_count_t'(k), VENUE_INDEX_W'(v)});
+                == {landed[v] + tag_count_t'(ram_landing[v]) + tag_count_t'(k), VENUE_INDEX_W'(v)});
           end
         end
       end
-      if (land_valid) assert (read_tag == {landed[land_venue], land_venue});
+      if (dut.land_pipe_valid[0]) assert (read_tag == {landed[land_venue], land_venue});
+      if (dut.forward_valid) assert (dut.forward_entry.symbol[TAG_W-1:0] == stored_tag[dut.refill_index]);
     end
   end
 
@@ -343,6 +351,7 @@ module gz_pool_formal #(
       cover (dut.link_bypass);
       cover (dut.free_bypass);
       cover (dut.free_pop && dut.free_push && dut.free_list_single);
+      cover (dut.forward_valid && (dut.list_count[dut.refill_venue] == POOL_COUNT_W'(1)));
       cover (drained && (dut.free_count == POOL_COUNT_W'(POOL_DEPTH)));
     end
   end

@@ -77,6 +77,7 @@ module tb_gz_ingress;
   bit near_full[NUM_VENUES];
   flight_t in_flight[NUM_VENUES][$];
   entry_t model_queue[NUM_VENUES][$];
+  int model_accepted[NUM_VENUES][$];
   int released_unpopped[NUM_VENUES];
   bit head_expected;
   int head_expected_venue;
@@ -308,6 +309,7 @@ module tb_gz_ingress;
           count_gap_marked[venue] += item.entry.gap;
           model_gap_note[venue] = 1'b0;
           model_queue[venue].push_back(item.entry);
+          model_accepted[venue].push_back(item.due - RELEASE_DELAY);
           if (model_queue[venue].size() >= RESERVED_DEPTH - 1) begin
             near_full[venue] = 1'b1;
           end
@@ -437,6 +439,7 @@ module tb_gz_ingress;
       head_expected = 1'b1;
       head_expected_venue = chosen;
       head_expected_entry = model_queue[chosen].pop_front();
+      void'(model_accepted[chosen].pop_front());
       released_unpopped[chosen]--;
       count_popped[chosen]++;
       if (model_queue[chosen].size() == 0) begin
@@ -503,6 +506,7 @@ module tb_gz_ingress;
       near_full[v] = 1'b0;
       in_flight[v].delete();
       model_queue[v].delete();
+      model_accepted[v].delete();
       released_unpopped[v] = 0;
       resync_cycles[v].delete();
     end
@@ -1051,6 +1055,68 @@ module tb_gz_ingress;
     end_test("flood_beside_conforming");
   endtask
 
+  // Tell whether a venue that may release holds back an entry accepted
+  // RELEASE_DELAY or more cycles earlier
+  function automatic bit release_idle(int venue);
+    int index;
+    index = released_unpopped[venue];
+    if (!release_enable[venue] || queue_bus.release_take[venue]) begin
+      return 1'b0;
+    end
+    if (index >= model_accepted[venue].size()) begin
+      return 1'b0;
+    end
+    return model_accepted[venue][index] <= cycle - RELEASE_DELAY;
+  endfunction
+
+  // A venue draining its pool while it keeps sending must not hold back old entries
+  task automatic test_pool_drain_gaps();
+    localparam int VENUE = 5;
+    localparam int POOLED = 16;
+    localparam int TOKENS_IN_FLIGHT = 6;
+    localparam int STEPS = 40;
+    int idle;
+    start_test("pool_drain_gaps");
+    config_bus.active.pool_limit[VENUE] = POOL_LIMIT_W'(2 * POOLED);
+    pop_enable[VENUE] = 1'b0;
+    release_rate = 100;
+    release_enable[VENUE] = 1'b0;
+    send_updates(VENUE, RESERVED_DEPTH + POOLED);
+    settle();
+    repeat (TOKENS_IN_FLIGHT + 4) begin
+      release_enable[VENUE] = released_unpopped[VENUE] < TOKENS_IN_FLIGHT;
+      step();
+    end
+    expect_count("pool entries", VENUE, int'(dut.pool_count[VENUE]), POOLED);
+
+    // Pop one entry a cycle while the venue skips one arrival in eleven, with
+    // a sequencer that holds a few released tokens
+    pop_enable[VENUE] = 1'b1;
+    pop_rate = 100;
+    idle = 0;
+    for (int k = 0; k < 11 * STEPS; k++) begin
+      offer_rate[VENUE] = (k % 11 == 10) ? 0 : 100;
+      if (send_queue[VENUE].size() == 0) begin
+        send_updates(VENUE, 1);
+      end
+      release_enable[VENUE] = released_unpopped[VENUE] < TOKENS_IN_FLIGHT;
+      step();
+      if (release_idle(VENUE)) begin
+        idle++;
+        fail($sformatf("venue %0d released nothing while entry %0d, accepted in cycle %0d, waited",
+                       VENUE, count_popped[VENUE] + released_unpopped[VENUE],
+                       model_accepted[VENUE][released_unpopped[VENUE]]));
+      end
+    end
+    $display("  %0d cycles without a release while an entry accepted %0d or more cycles earlier waited",
+             idle, RELEASE_DELAY);
+    expect_count("dropped", VENUE, count_dropped[VENUE], 0);
+    send_queue[VENUE].delete();
+    offer_rate[VENUE] = 100;
+    release_enable[VENUE] = 1'b1;
+    end_test("pool_drain_gaps");
+  endtask
+
   // A venue living in the pool must still be popped once per cycle
   task automatic test_pool_refill_rate();
     localparam int WINDOW = 400;
@@ -1259,6 +1325,7 @@ module tb_gz_ingress;
     test_flood_beside_conforming();
     test_spill_contention();
     test_pool_refill_rate();
+    test_pool_drain_gaps();
     test_resync();
     test_random(random_segments, 2500);
 
