@@ -153,9 +153,17 @@ the shared pool of POOL_DEPTH entries. The overflow path consists of the spill
 register, the venue's pool entries and a refill in flight. A venue's entries
 are always issued in the order they were accepted.
 
+When a venue has no pool entry and no refill in flight, and its reserved
+entries had room for two entries in the cycle before, its spill register's
+entry moves straight to the reserved entries instead of the pool. A refill of
+the entry written to the pool in the cycle before lands in the cycle of the
+refill, one cycle early, when no other refill lands then. Each gap in a
+venue's arrivals therefore takes one cycle off its overflow path until it
+writes to its reserved entries directly again.
+
 A valid record is dropped when it cannot go to the reserved entries and either
-the spill register is occupied (and its entry is not written to the pool in
-that cycle) or the venue's entries on the overflow path would exceed
+the spill register is occupied (and its entry is not written to the pool or
+moved in that cycle) or the venue's entries on the overflow path would exceed
 POOL_LIMIT[v]. A venue whose egress is held therefore stores at most
 RESERVED_DEPTH + POOL_LIMIT[v] entries while the pool has room. The spill
 register waits for a pool write slot, which is granted round-robin among the
@@ -204,7 +212,7 @@ it has a releasable entry and its leaf FIFO in that token's tree has room.
 Nothing else holds a release back.
 
 A venue is backlogged in a cycle when it has entries on its overflow path,
-its next entry to release came through the pool, or it holds spare tokens
+its next entry to release came through the overflow path, or it holds spare tokens
 (released and not yet granted). It is also backlogged in the cycle after any
 cycle in which it was backlogged and had an entry waiting for its release, so
 it stays backlogged until the cycle after the first cycle in which it was
@@ -218,7 +226,7 @@ backlog to pass a fresh token nor carry a key older than a token released
 after it. An entry that was releasable while its venue was
 backlogged is keyed this way even when its venue has emptied its overflow path
 and holds no spare token by the time of its release, because its tree may have
-passed younger tokens in the meantime. An entry that came through the pool is
+passed younger tokens in the meantime. An entry that came through the overflow path is
 keyed this way too, because it is its venue's next entry to release when it is
 released. A token keyed by its stamp because its venue was not backlogged is
 on time, and every other token is late.
@@ -243,7 +251,7 @@ t + 8: its token is released in cycle t + 3 and passes the leaf FIFO and the
 four tree levels in one cycle each.
 
 A venue is conforming over an interval when, throughout it, it is not
-backlogged, no entry that came through the pool waits in its reserved queue,
+backlogged, no entry that came through the overflow path waits in its reserved queue,
 none of its late credit tokens is in the credit tree, and every token it
 releases is a credit token. A token released within such an interval is a
 conforming token. The Order guarantee speaks of entries whose venue is

@@ -298,6 +298,11 @@ Overflow and drops
        unit ``spill_waits_newer_arrives``, ``one_entry_list``,
        ``last_refill_meets_arrival`` and ``spill_contention``
      - ``cp_spill_wait``, ``cp_link_bypass``
+   * - A spill register moved straight to the reserved entries, and a
+       refill landing one cycle early, at a venue's arrival gaps (Overflow)
+     - ``pool_drain_steps``, ``pool_drain_steps_montage``, unit
+       ``pool_drain_gaps``
+     - ``cp_spill_move``, ``cp_forward_land``
    * - Round-robin pool write slots, a spill waiting at most NUM_VENUES
        cycles (Overflow)
      - ``spill_round_robin``, ``spill_round_robin_montage``

@@ -430,6 +430,11 @@ module gz_cover_chk #(
 
   cp_link_bypass : cover property (@(posedge clk) disable iff (!rst_n) u_ingress.u_pool.link_bypass);
 
+  // Overflow path shortened at an arrival gap
+  cp_spill_move : cover property (@(posedge clk) disable iff (!rst_n) u_ingress.spill_move != '0);
+
+  cp_forward_land : cover property (@(posedge clk) disable iff (!rst_n) u_ingress.u_pool.forward_valid);
+
   // Sequencer grants
   venue_t spare_venue;
   logic [NUM_VENUES-1:0] has_credit;
