@@ -2313,5 +2313,408 @@ def main():
     return 0
 
 
+# Soak cases
+
+SOAK_MODES = ("silent", "credit", "bursts", "flood")
+SOAK_OWN_SYMBOLS = 48
+SOAK_POOL_LIMITS = (0, 4, 16, 32, 64, 128, 300, 512, 1023)
+
+
+def soak_own_sender(case, base):
+    """Send each venue's next update on its own symbols, with new prices, so that every stored one publishes."""
+    counts = [0] * gz.NUM_VENUES
+
+    def send(cycle, venue):
+        count = counts[venue]
+        counts[venue] += 1
+        case.update(cycle, venue, SOAK_OWN_SYMBOLS * venue + count % SOAK_OWN_SYMBOLS, base + count,
+                    1 + count % 1000, base + 10_000 + count, 1 + count % 1000)
+    return send
+
+
+def soak_shared_sender(case, symbols):
+    """Send a random quote on one of the shared symbols, or now and then a clear, a heartbeat, a
+    sequence number behind or ahead, a symbol out of range or an update that crosses itself."""
+    def send(cycle, venue):
+        symbol = case.rng.choice(symbols)
+        kind = case.rng.random()
+        if kind < 0.08:
+            case.clear(cycle, venue, symbol)
+        elif kind < 0.10:
+            case.heartbeat(cycle, venue)
+        elif kind < 0.12:
+            case.beat(cycle, venue, gz.encode_record(symbol, case.sequence[venue] - 2, 10_000, 10_010, 10, 10))
+        elif kind < 0.14:
+            case.sequence[venue] += case.rng.randint(1, 5)
+            case.random_quote(cycle, venue, symbol, spread=6)
+        elif kind < 0.15:
+            case.update(cycle, venue, 0xFFFF0000 + symbol, 10_000, 10, 10_010, 10)
+        elif kind < 0.16:
+            case.update(cycle, venue, symbol, 10_010, 10, 10_000, 10)
+        else:
+            case.random_quote(cycle, venue, symbol, spread=6)
+    return send
+
+
+def soak_traffic(case, start, stop, senders, weights, dwell, config_at, steady=(), steady_rate=0.03):
+    """Switch each venue at random between silence, traffic within its credit, bursts at one per
+    cycle and a flood; steady venues stay within their credit throughout."""
+    rng = case.rng
+    state = {}
+    for venue in senders:
+        mode = "credit" if venue in steady else rng.choices(SOAK_MODES, weights)[0]
+        state[venue] = [mode, start + rng.randint(*dwell), 4.0, 0, start]
+    sent = [0] * gz.NUM_VENUES
+    for cycle in range(start, stop):
+        share, cap = config_at(cycle)
+        for venue, send in senders.items():
+            item = state[venue]
+            if cycle >= item[1] and venue not in steady:
+                item[0] = rng.choices(SOAK_MODES, weights)[0]
+                item[1] = cycle + rng.randint(*dwell)
+                item[4] = cycle
+            mode = item[0]
+            item[2] = min(cap[venue], item[2] + share[venue] / 256)
+            if mode == "credit":
+                rate = steady_rate if venue in steady else 0.9 * share[venue] / 256
+                fire = item[2] >= 1.5 and rng.random() < rate
+            elif mode == "bursts":
+                if item[3] == 0 and cycle >= item[4]:
+                    length = rng.randint(2, 24)
+                    item[3] = length
+                    item[4] = cycle + length + rng.randint(10, 300)
+                fire = item[3] > 0
+                item[3] = max(0, item[3] - 1)
+            else:
+                fire = mode == "flood"
+            if fire:
+                send(cycle, venue)
+                sent[venue] += 1
+                item[2] = max(0.0, item[2] - 1)
+    return sent
+
+
+def soak_config_at(plan):
+    """Look up the shares and caps that the generator assumes in a cycle, from (cycle, share, cap) steps."""
+    def config_at(cycle, plan=sorted(plan, key=lambda step: step[0])):
+        share, cap = plan[0][1], plan[0][2]
+        for start, step_share, step_cap in plan:
+            if start > cycle:
+                break
+            share, cap = step_share, step_cap
+        return share, cap
+    return config_at
+
+
+def soak_shares(rng, venues, budget):
+    """Split at most budget of share among venues at random, some of them getting none."""
+    share = {venue: 0 for venue in venues}
+    total = budget if rng.random() < 0.4 else rng.randrange(budget + 1)
+    for _ in range(total):
+        share[rng.choice(venues)] += 1
+    for venue in venues:
+        if rng.random() < 0.15:
+            share[venue] = 0
+    return share
+
+
+def soak_refused(case, rng, cycle, share, cap):
+    """Commit a shadow set whose shares add up to more than 224 or with a cap above the reserved
+    depth, check and clear COMMIT_ERROR, and write the active shares and caps back to the shadow set."""
+    if rng.random() < 0.5:
+        cycle = case.configure(cycle, share={venue: 15 for venue in range(gz.NUM_VENUES)})
+        restore = {"share": dict(enumerate(share))}
+    else:
+        venue = rng.randrange(gz.NUM_VENUES)
+        cycle = case.configure(cycle, credit_max={venue: rng.randint(gz.RESERVED_DEPTH + 1, 31)})
+        restore = {"credit_max": {venue: cap[venue]}}
+    case.read(cycle + 6, gz.REG_COMMIT_ERROR, 1, 1)
+    case.write(cycle + 8, gz.REG_COMMIT_ERROR, 1)
+    case.read(cycle + 14, gz.REG_COMMIT_ERROR, 0, 1)
+    return case.configure(cycle + 15, commit=False, **restore)
+
+
+def soak_ready_phases(case, rng, start, stop, held=(100, 2_500)):
+    """Hold TREADY in phases: high, held low, a fixed on-off pattern and random."""
+    cycle = start
+    while cycle < stop:
+        kind = rng.choice(("high", "held", "pattern", "random"))
+        end = min(stop, cycle + (rng.randint(*held) if kind == "held" else rng.randint(200, 3_000)))
+        if kind == "high":
+            case.ready(cycle, 1)
+        elif kind == "held":
+            case.ready(cycle, 0)
+        elif kind == "pattern":
+            high, low = rng.randint(1, 4), rng.randint(1, 8)
+            for edge in range(cycle, end, high + low):
+                case.ready(edge, 1)
+                if edge + high < end:
+                    case.ready(edge + high, 0)
+        else:
+            case.ready_random(cycle, rng.randint(10, 90), rng.randrange(1000))
+        cycle = end
+    case.ready(stop, 1)
+
+
+@case(BOTH, "rules")
+def soak_sweep_live_commits(case):
+    # Give venue 15 the best ask of every symbol, so that taking it out of the mask changes every result.
+    # Venues 0 to 7 then update their own symbols with bids above its ask, so every update they store
+    # publishes, and venues 8 to 14 quote and clear a few shared symbols.
+    rng = case.rng
+    populator = 15
+    own = list(range(8))
+    shared = list(range(8, 15))
+    steady = sorted(rng.sample(own, 2))
+    symbols = list(range(case.num_symbols - 64, case.num_symbols - 64 + rng.randint(2, 32)))
+    for symbol in range(case.num_symbols):
+        case.update(20 + symbol, populator, symbol, 20_000, 5, 20_001, 5)
+    start = 20 + case.num_symbols + 50
+
+    # Take venue 15 out, then change the shares and caps every few thousand cycles
+    others = [venue for venue in range(15) if venue not in steady]
+    share = [14] * gz.NUM_VENUES
+    cap = [8] * gz.NUM_VENUES
+    plan = [(0, list(share), list(cap))]
+    cycle = case.configure(start + 100, mask=0x7FFF)
+    commit = cycle - 1
+    stop = commit + gz.SWEEP_PERIOD * case.num_symbols + 1_000
+    cycle += rng.randint(3_000, 9_000)
+    while cycle < stop - 6_000:
+        if rng.random() < 0.2:
+            cycle = soak_refused(case, rng, cycle, share, cap)
+        else:
+            new_share = soak_shares(rng, others, gz.SHARE_LIMIT - 14 * len(steady))
+            new_cap = {venue: rng.randint(0, gz.RESERVED_DEPTH) for venue in others}
+            cycle = case.configure(cycle, share=new_share, credit_max=new_cap)
+            for venue in others:
+                share[venue] = new_share[venue]
+                cap[venue] = new_cap[venue]
+            plan.append((cycle, list(share), list(cap)))
+        cycle += rng.randint(3_000, 9_000)
+
+    # Load every live slot while the sweep runs
+    senders = {venue: soak_own_sender(case, 30_000) for venue in own}
+    senders.update({venue: soak_shared_sender(case, symbols) for venue in shared})
+    sent = soak_traffic(case, start, stop, senders, (30, 47, 15, 8), (300, 4_000), soak_config_at(plan),
+                        steady=steady)
+    case.read_status_every(commit, stop, 500)
+    case.read_counters(stop + 1_500)
+    every = sum(1 << venue for venue in own + [populator])
+    case.checks.append("SWEEP %d 66000" % commit)
+    case.checks.append("EVERY %04x" % every)
+    case.checks.append("NODROP %04x" % sum(1 << venue for venue in steady + [populator]))
+    for venue in steady:
+        case.checks.append("SPAN %d %d %d 0" % (venue, start, stop))
+    case.checks.append("FINAL")
+    report_load(case)
+    print("gen: steady venues %s, %d shared symbols, %d records offered while the sweep ran"
+          % (" ".join(map(str, steady)), len(symbols), sum(sent)))
+
+
+@case(BOTH, "rules")
+def soak_held_floods_pool_reset(case):
+    # Fill the pool and the spill registers behind a held egress port and reset in the middle of
+    # the floods. Then hold egress in phases while venues switch between silence, bursts and floods,
+    # eight of them on their own symbols and eight sharing a few symbols, and change the pool limits
+    # as they spill.
+    rng = case.rng
+    own = sorted(rng.sample(range(gz.NUM_VENUES), 8))
+    shared = [venue for venue in range(gz.NUM_VENUES) if venue not in own]
+    symbols = list(range(case.num_symbols - 64, case.num_symbols - 64 + rng.randint(1, 16)))
+    senders = {venue: soak_own_sender(case, 10_000) for venue in own}
+    senders.update({venue: soak_shared_sender(case, symbols) for venue in shared})
+    fixed = soak_config_at([(0, [14] * gz.NUM_VENUES, [8] * gz.NUM_VENUES)])
+    case.configure(0, pool_limit={venue: rng.choice((32, 64, 128)) for venue in range(gz.NUM_VENUES)})
+    held = rng.randint(300, 1_500)
+    cut = held + rng.randint(1_000, 3_000)
+    case.ready_random(100, rng.randint(30, 90), rng.randrange(1000))
+    case.ready(held, 0)
+    soak_traffic(case, 100, cut, senders, (10, 20, 20, 50), (200, 2_000), fixed)
+    case.reset(cut, rng.randint(1, 16))
+
+    # Start again from the reset values and change a few limits every few thousand cycles
+    start, stop = 0, 30_000
+    limits = {venue: rng.choice(SOAK_POOL_LIMITS) for venue in range(gz.NUM_VENUES)}
+    cycle = case.configure(start, pool_limit=limits) + rng.randint(1_000, 4_000)
+    while cycle < stop - 1_000:
+        changes = {venue: rng.choice(SOAK_POOL_LIMITS) for venue in rng.sample(range(gz.NUM_VENUES),
+                                                                              rng.randint(1, 4))}
+        cycle = case.configure(cycle, pool_limit=changes) + rng.randint(2_000, 5_000)
+    soak_traffic(case, start, stop, senders, (30, 40, 20, rng.choice((4, 8, 15))), (200, 3_000), fixed)
+    soak_ready_phases(case, rng, start, stop)
+    case.read_counters(stop + 1_500)
+    case.checks.append("EVERY %04x" % sum(1 << venue for venue in own))
+    case.checks.append("FINAL")
+    report_load(case)
+    print("gen: reset at cycle %d after %d held cycles, own venues %s, %d shared symbols"
+          % (cut, cut - held, " ".join(map(str, own)), len(symbols)))
+
+
+@case(BOTH, "rules")
+def soak_commits_halts_switching(case):
+    # Commit new shares, caps, pool limits, tie rules and masks, refuse some commits and halt
+    # venues every few thousand cycles, with short egress holds, while venues switch modes.
+    # Masks and halts take out only venues on the shared symbols, so that every update stored by
+    # a venue on its own symbols still publishes.
+    rng = case.rng
+    own = sorted(rng.sample(range(gz.NUM_VENUES), 8))
+    shared = [venue for venue in range(gz.NUM_VENUES) if venue not in own]
+    symbols = list(range(case.num_symbols - 64, case.num_symbols - 64 + rng.randint(2, 24)))
+    start, stop = 200, 40_000
+    share = [14] * gz.NUM_VENUES
+    cap = [8] * gz.NUM_VENUES
+    plan = [(0, list(share), list(cap))]
+    cycle = 300
+    ready_until = 0
+    while cycle < stop - 1_500:
+        action = rng.choice(("shares", "shares", "refused", "halt", "mask", "tie", "pool", "hold", "pattern"))
+        if action == "shares":
+            new_share = soak_shares(rng, list(range(gz.NUM_VENUES)), gz.SHARE_LIMIT)
+            new_cap = {venue: rng.randint(0, gz.RESERVED_DEPTH) for venue in range(gz.NUM_VENUES)}
+            cycle = case.configure(cycle, share=new_share, credit_max=new_cap)
+            share = [new_share[venue] for venue in range(gz.NUM_VENUES)]
+            cap = [new_cap[venue] for venue in range(gz.NUM_VENUES)]
+            plan.append((cycle, list(share), list(cap)))
+        elif action == "refused":
+            cycle = soak_refused(case, rng, cycle, share, cap)
+        elif action == "halt":
+            halted = sum(1 << venue for venue in shared if rng.random() < 0.3)
+            case.write(cycle, gz.REG_HALT, halted)
+            cycle += 1
+        elif action == "mask":
+            removed = sum(1 << venue for venue in shared if rng.random() < 0.3)
+            cycle = case.configure(cycle, mask=0xFFFF & ~removed)
+        elif action == "tie":
+            rank = list(range(gz.NUM_VENUES))
+            rng.shuffle(rank)
+            cycle = case.configure(cycle, tie_rule=rng.randrange(2), rank=dict(enumerate(rank)))
+        elif action == "pool":
+            changes = {venue: rng.choice(SOAK_POOL_LIMITS) for venue in rng.sample(range(gz.NUM_VENUES), 3)}
+            cycle = case.configure(cycle, pool_limit=changes)
+        elif cycle >= ready_until:
+            length = rng.randint(50, 600) if action == "hold" else rng.randint(200, 800)
+            if action == "hold":
+                case.ready(cycle, 0)
+            else:
+                high, low = rng.randint(1, 3), rng.randint(1, 5)
+                for edge in range(cycle, cycle + length, high + low):
+                    case.ready(edge, 1)
+                    case.ready(edge + high, 0)
+            case.ready(cycle + length + 8, 1)
+            ready_until = cycle + length + 20
+        cycle += rng.randint(800, 2_500)
+
+    # Move the time input forward twice on top of its steady rise
+    for _ in range(2):
+        case.jump(rng.randrange(start, stop), rng.randint(1_000, 1_000_000))
+
+    senders = {venue: soak_own_sender(case, 10_000) for venue in own}
+    senders.update({venue: soak_shared_sender(case, symbols) for venue in shared})
+    soak_traffic(case, start, stop, senders, (35, 45, 12, 6), (300, 3_000), soak_config_at(plan))
+    case.read_status_every(start, stop + 1_000, 250)
+    case.read_counters(stop + 1_500)
+    case.checks.append("EVERY %04x" % sum(1 << venue for venue in own))
+    case.checks.append("FINAL")
+    report_load(case)
+    print("gen: own venues %s, %d shared symbols" % (" ".join(map(str, own)), len(symbols)))
+
+
+@case(BOTH, "rules")
+def soak_own_symbols_token_wait(case):
+    # Keep three venues within a fixed share while the others switch modes under changing shares and
+    # caps, short egress holds and forward time jumps. Every venue updates its own symbols, so that
+    # every grant shows as a beat and the wait of each conforming token can be counted at the ports.
+    rng = case.rng
+    steady = sorted(rng.sample(range(gz.NUM_VENUES), 3))
+    others = [venue for venue in range(gz.NUM_VENUES) if venue not in steady]
+    start, stop = 200, 12_000
+    share = [14] * gz.NUM_VENUES
+    cap = [8] * gz.NUM_VENUES
+    for venue in steady:
+        share[venue] = 24
+    plan = [(0, list(share), list(cap))]
+    cycle = case.configure(0, share=dict(enumerate(share)))
+    plan.append((cycle, list(share), list(cap)))
+    cycle += rng.randint(500, 2_000)
+    while cycle < stop - 1_000:
+        if rng.random() < 0.2:
+            cycle = soak_refused(case, rng, cycle, share, cap)
+        else:
+            new_share = soak_shares(rng, others, gz.SHARE_LIMIT - 24 * len(steady))
+            new_cap = {venue: rng.randint(0, gz.RESERVED_DEPTH) for venue in others}
+            cycle = case.configure(cycle, share=new_share, credit_max=new_cap)
+            for venue in others:
+                share[venue] = new_share[venue]
+                cap[venue] = new_cap[venue]
+            plan.append((cycle, list(share), list(cap)))
+        if rng.random() < 0.5:
+            held = rng.randint(20, 400)
+            case.ready(cycle + 50, 0)
+            case.ready(cycle + 50 + held, 1)
+        cycle += rng.randint(1_000, 2_500)
+    for _ in range(3):
+        case.jump(rng.randrange(start, stop), rng.randint(1_000, 100_000))
+
+    senders = {venue: soak_own_sender(case, 10_000) for venue in range(gz.NUM_VENUES)}
+    soak_traffic(case, start, stop, senders, (35, 45, 15, 5), (100, 1_000), soak_config_at(plan),
+                 steady=steady, steady_rate=0.05)
+    for venue in steady:
+        case.checks.append("SPAN %d %d %d 0" % (venue, start, stop))
+    case.read_counters(stop + 1_000)
+    case.checks.append("EVERY ffff")
+    case.checks.append("NODROP %04x" % sum(1 << venue for venue in steady))
+    case.checks.append("TOKENWAIT")
+    case.checks.append("FINAL")
+    report_load(case)
+    print("gen: steady venues %s" % " ".join(map(str, steady)))
+
+
+@case(BOTH, "rules")
+def soak_reserved_edge_bursts(case):
+    # Send bursts at one per cycle of 12 to 20 records from every venue, around the reserved depth,
+    # with small pool limits that change while venues spill, random TREADY and frequent small time
+    # jumps, so that venues keep crossing between their reserved entries and the overflow path
+    rng = case.rng
+    start, stop = 200, 20_000
+    limits = {venue: rng.choice((0, 1, 2, 4, 8, 16)) for venue in range(gz.NUM_VENUES)}
+    cycle = case.configure(0, pool_limit=limits) + rng.randint(500, 1_500)
+    while cycle < stop - 1_000:
+        changes = {venue: rng.choice((0, 1, 2, 4, 8, 16, 64)) for venue in rng.sample(range(gz.NUM_VENUES), 4)}
+        cycle = case.configure(cycle, pool_limit=changes) + rng.randint(500, 1_500)
+    cycle = start
+    while cycle < stop:
+        case.ready_random(cycle, rng.choice((40, 60, 80, 95, 100)), rng.randrange(1000))
+        cycle += rng.randint(300, 1_500)
+    case.ready(stop, 1)
+    for cycle in range(start, stop, 97):
+        case.jump(cycle + rng.randrange(97), rng.randint(1, 9))
+
+    send = soak_own_sender(case, 10_000)
+    for venue in range(gz.NUM_VENUES):
+        cycle = start + rng.randrange(200)
+        while cycle < stop:
+            length = rng.randint(12, 20)
+            for k in range(length):
+                send(cycle + k, venue)
+            cycle += length + rng.randint(20, 400)
+    case.read_counters(stop + 1_500)
+    case.checks.append("EVERY ffff")
+    case.checks.append("FINAL")
+    report_load(case)
+
+
+@case(BOTH, "rules")
+def work_tie_burst_lone_head(case):
+    # Venues 6 and 7 arrive in one cycle and venue 7 sends two more, then venue 12 arrives alone and
+    # venue 3 after it. Every venue is within its credit, egress is never held and the time input
+    # rises in every cycle, so venue 12's entry must be granted 8 cycles after its acceptance.
+    for cycle, venue in ((20, 6), (20, 7), (21, 7), (22, 7), (24, 12), (27, 3)):
+        own_update(case, cycle, venue, cycle)
+    work_checks(case, 27)
+    case.checks.append("CONFORMING ffff")
+    case.checks.append("EXACT")
+
+
 if __name__ == "__main__":
     sys.exit(main())
