@@ -661,6 +661,9 @@ End of session s after a message numbered s or      the end number is H, the num
 higher was taken                                    or declared lost, then the end-of-session beat for H
 Disable with a request outstanding                  the request is forgotten; a started request frame is
                                                     finished; later answers find a cleared feed
+RECOVERY_ENABLE cleared with a request outstanding  no further request is sent; the front gap is declared
+                                                    lost when the outstanding request times out, and no
+                                                    repeat is counted
 A refused register write while enabled              SLVERR, the register keeps its value, REFUSED_WRITE is set
 COUNTER_CLEAR and a counter event, same cycle       the clear wins and the event is not counted
 A W1C write and a new event of the same bit         the bit stays set

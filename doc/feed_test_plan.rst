@@ -323,6 +323,18 @@ Gap recovery
        untimed, because the stall bound does not cover it.
      - ``cp_request_repeat``, ``cp_loss_after_retries``,
        ``cp_loss_without_request``
+   * - RECOVERY_ENABLE written during a stall, a line filling a hole at the
+       request timeout, both lines timing out during recovery, and egress
+       backpressure at a loss (Gap recovery, Lines and interrupts, Requests
+       that meet)
+     - ``feed_recovery_toggle_in_stall_1`` to ``_4`` (odd seeds turn
+       recovery on inside the stall, even seeds turn it off with a request
+       outstanding), ``feed_fill_at_timeout_20`` to ``_23`` (the fill moved
+       a cycle per seed across the first request's timeout),
+       ``feed_line_down_in_recovery_1`` to ``_4`` and
+       ``feed_egress_held_at_loss_1`` to ``_6`` (TREADY held for 1 to 700
+       cycles around the loss decision or answer)
+     -
    * - A heartbeat above H that opens a stall for the tail (Ordering)
      - ``feed_tail_gap_heartbeat``, unit ``heartbeat_raises_highest``
      - ``cp_heartbeat_above_highest``, ``cp_stall_after_heartbeat``

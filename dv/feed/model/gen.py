@@ -1324,6 +1324,188 @@ def end_then_restart(feed):
     feed.end_beats = 2
 
 
+# Recovery timing, line status and egress backpressure around a stall
+def lose_on_both(feed, lines, payloads, holes):
+    """Send the payloads on every line but those at the indices in holes; the end cycle of line A's frames."""
+    ends = {}
+    for index, (seq, payload) in enumerate(payloads):
+        for line in lines:
+            if index in holes:
+                line.wait((len(payload) + 50) // 8)
+                continue
+            frame = line.send(payload)
+            if line.source == fm.INPUT_A:
+                ends[index] = frame.cycle + frame.beats
+    return ends
+
+
+def hole_range(payloads, index, venue):
+    """First number of the packet at index and the number after its last."""
+    stop = payloads[index + 1][0] if index + 1 < len(payloads) else venue.next
+    return payloads[index][0], stop
+
+
+def start_without_recovery(feed):
+    """Enable the feed with RECOVERY_ENABLE low; the model still judges the run with recovery on."""
+    writes = feed.register_writes
+    feed.register_writes = lambda: [(address, data & ~fm.CONTROL_RECOVERY if address == fm.CONTROL else data)
+                                    for address, data in writes()]
+
+
+@case
+def recovery_toggle_in_stall(feed):
+    # Both lines lose one packet and CONTROL.RECOVERY_ENABLE is written inside
+    # the stall. On odd seeds the feed starts with recovery off and AB_WAIT at
+    # 10,000 ns, and recovery is turned on 200 to 4,000 cycles into the stall,
+    # before AB_WAIT runs out, so the hole is requested and answered. On even
+    # seeds recovery is on, REQUEST_TIMEOUT is 12,000 ns and the server answers
+    # 8,000 cycles after each request. Recovery is turned off 0 to 2,000
+    # cycles after the first request frame is offered. No further request may
+    # go out, and the hole must be declared lost no later than the timeout of
+    # the outstanding request and the decision and drain cycles after it.
+    venue = Venue(feed, feed.rng.randint(1, 1 << 40), (6, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B, FIRST_CYCLE + feed.rng.randint(0, 20))
+    payloads = venue.packets(200, per_packet=10)
+    hole = feed.rng.randint(2, 8)
+    ends = lose_on_both(feed, [line_a, line_b], payloads, {hole})
+    finish(feed, venue, [line_a, line_b])
+    first, stop = hole_range(payloads, hole, venue)
+    feed.retry_limit = feed.rng.randint(1, 3)
+    if feed.seed % 2:
+        feed.ab_wait = 10000
+        stall = ends[hole + 1] + TAKEN_AFTER_FRAME
+        feed.timed_writes = [(stall + feed.rng.randint(200, 4000), fm.CONTROL,
+                              fm.CONTROL_ENABLE | fm.CONTROL_RECOVERY, fm.OKAY)]
+        start_without_recovery(feed)
+        feed.server = {"mode": "prompt", "delay": 20, "per_packet": 10, "fraction": 100}
+        feed.extra_rules = [("REQUESTS", "eq", 1), ("LOST", "eq", 0), ("RECOVERED", "eq", stop - first)]
+        return
+    feed.request_timeout = 12000
+    feed.server = {"mode": "late", "delay": 8000, "per_packet": 10, "fraction": 100}
+    feed.op("WAIT_REQUEST")
+    feed.op("WAIT", feed.rng.choice((0, 1, 2, 3, 5, 8, feed.rng.randint(9, 2000))))
+    write(feed, fm.CONTROL, fm.CONTROL_ENABLE)
+    feed.forced_lost = [(first, stop)]
+    latest = feed.request_timeout // feed.time_step + fm.DECISION_CYCLES + fm.LATE_START_CYCLES + fm.DRAIN_CYCLES \
+        + len(fm.INPUTS) + fm.GAP_BEAT_CYCLES
+    feed.flags["LOSS_AFTER_WRITE"] = f"{fm.CONTROL:x} 0 {latest}"
+    feed.extra_rules = [("REQUESTS", "eq", 1), ("REPEATS", "eq", 0), ("LOST", "eq", stop - first)]
+
+
+@case
+def fill_at_timeout(feed):
+    # Line A loses one packet and line B carries only that packet, after the
+    # first request has gone out. B's frame ends about REQUEST_TIMEOUT after
+    # the request decision, the seed moving it one cycle a step from 12
+    # cycles before to 19 after, across the repeat decision. The server
+    # answers long after, so line B fills the hole whether or not the request
+    # was repeated first. The content is the same for every seed.
+    feed.rng = random.Random("fill_at_timeout")
+    venue = Venue(feed, 300, (6, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B)
+    feed.ab_wait = 200
+    feed.request_timeout = 1000
+    payloads = venue.packets(200, per_packet=20)
+    for index, (seq, payload) in enumerate(payloads):
+        if index == 3:
+            hole = payload
+            line_a.wait(40)
+            continue
+        frame = line_a.send(payload)
+        if index == 4:
+            reveal_end = frame.cycle + frame.beats
+    copy = fm.build_frame(hole, feed.networks[fm.INPUT_B])
+    decision = reveal_end + feed.ab_wait // feed.time_step + FILL_OFFSET
+    line_b.cycle = decision + feed.request_timeout // feed.time_step + feed.seed % 32 - 12 - (len(copy) + 7) // 8
+    line_b.send(hole)
+    finish(feed, venue, [line_a, line_b])
+    feed.server = {"mode": "late", "delay": 6000, "per_packet": 20, "fraction": 100}
+    feed.extra_rules = [("LOST", "eq", 0), ("GAPS_FILLED", "ge", 1), ("REQUESTS", "ge", 1), ("REPEATS", "le", 1)]
+
+
+@case
+def line_down_in_recovery(feed):
+    # Both lines lose one packet, send three more and then stay silent for
+    # longer than LINE_TIMEOUT, so both go down while the hole is recovered.
+    # On odd seeds the server answers once the lines are down, and on even
+    # seeds it never answers and the hole is declared lost after the
+    # retries. The script waits for both LINE_DOWN bits, then checks irq,
+    # STATUS and the W1C of the bits before the lines finish the session.
+    venue = Venue(feed, feed.rng.randint(1, 1 << 40), (6, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B, FIRST_CYCLE + feed.rng.randint(0, 20))
+    feed.line_timeout = 2 * feed.rng.randint(1000, 2500)
+    timeout = feed.line_timeout // feed.time_step
+    hole = feed.rng.randint(2, 5)
+    payloads = venue.packets(10 * (hole + 4), per_packet=10)
+    ends = lose_on_both(feed, [line_a, line_b], payloads, {hole})
+    first, stop = hole_range(payloads, hole, venue)
+    quiet_from = max(line_a.cycle, line_b.cycle)
+    for line in (line_a, line_b):
+        line.cycle = quiet_from + timeout + feed.rng.randint(2500, 5000)
+    stream(feed, venue, 100, [line_a, line_b], per_packet=10)
+    finish(feed, venue, [line_a, line_b])
+    if feed.seed % 2:
+        delay = quiet_from - ends[hole + 1] + timeout + feed.rng.randint(300, 1500)
+        feed.request_timeout = 2 * (delay + 2000)
+        feed.server = {"mode": "prompt", "delay": delay, "per_packet": 10, "fraction": 100}
+        feed.extra_rules = [("LOST", "eq", 0), ("RECOVERED", "eq", stop - first)]
+        status = 0x1B
+    else:
+        feed.request_timeout = 2 * feed.rng.randint(300, 1500)
+        feed.retry_limit = feed.rng.randint(1, 3)
+        feed.server = {"mode": "never", "delay": 0, "per_packet": 0, "fraction": 0}
+        status = 0x3
+    write(feed, fm.INTERRUPT_MASK, 0x3, cycle=5)
+    feed.op("POLL", fm.INTERRUPT_STATUS, 0x3, 0x3, quiet_from + timeout + 2000)
+    read(feed, fm.STATUS, status, mask=0x303 if status == 0x3 else 0x31F, tag="lines_down_in_stall")
+    feed.op("IRQ", 1)
+    write(feed, fm.INTERRUPT_STATUS, 0x3)
+    read(feed, fm.INTERRUPT_STATUS, 0, mask=0x3, tag="w1c_lines_down")
+    feed.op("IRQ", 0)
+
+
+@case
+def egress_held_at_loss(feed):
+    # Both lines lose one packet, in the middle of the session or just
+    # before its end, and the egress holds TREADY low for 1 to 700 cycles
+    # from about the loss decision, or the answer's arrival. The seed picks
+    # recovery off, a server that never answers, or one that answers at once.
+    # The session carries 250 messages, so the window cannot fill and no
+    # frame may be dropped.
+    venue = Venue(feed, feed.rng.randint(1, 1 << 40), (20, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B, FIRST_CYCLE + feed.rng.randint(0, 20))
+    payloads = venue.packets(250, per_packet=10)
+    tail = feed.rng.random() < 0.3
+    hole = len(payloads) - 1 if tail else feed.rng.randint(3, 15)
+    ends = lose_on_both(feed, [line_a, line_b], payloads, {hole})
+    first, stop = hole_range(payloads, hole, venue)
+    finish(feed, venue, [line_a, line_b], gap=feed.rng.choice((0, 40)))
+    if tail:
+        end_frame = next(frame for frame in feed.frames[::-1] if frame.source == fm.INPUT_A)
+        stall = end_frame.cycle + end_frame.beats + TAKEN_AFTER_FRAME
+    else:
+        stall = ends[hole + 1] + TAKEN_AFTER_FRAME
+    mode = feed.seed % 3
+    if mode == 0:
+        feed.recovery_enable = False
+        event = stall + feed.ab_wait // feed.time_step
+    elif mode == 1:
+        feed.retry_limit = 1
+        feed.request_timeout = 600
+        feed.server = {"mode": "never", "delay": 0, "per_packet": 0, "fraction": 0}
+        event = stall + (feed.ab_wait + 2 * feed.request_timeout) // feed.time_step
+    else:
+        feed.server = {"mode": "prompt", "delay": 20, "per_packet": 10, "fraction": 100}
+        event = stall + feed.ab_wait // feed.time_step + 60
+    hold = event + feed.rng.randint(-60, 30)
+    feed.egress = ("window", hold, hold + feed.rng.randint(1, 700))
+    feed.extra_rules = [("LOST", "eq", 0 if mode == 2 else stop - first)]
+
+
 def generate(name, seed):
     if name not in CASES:
         raise SystemExit(f"unknown feed case {name}")
