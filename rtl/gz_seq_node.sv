@@ -25,6 +25,7 @@ module gz_seq_node
     input  logic   right_from_push,
     input  logic   right_below,
     input  stamp_t right_floor_key,
+    input  logic   right_floor_open,
     output logic   right_pop,
 
     input  logic   out_pop,
@@ -118,13 +119,30 @@ module gz_seq_node
     end
   end
 
+  // Tell whether a key is exactly one past another, without a carry chain
+  // The bits in which the two differ must run from bit 0 up to the one that
+  // the later key sets, and the later key is zero below that bit.
+  function automatic logic key_follows(input stamp_t later, input stamp_t earlier);
+    stamp_t differ;
+    stamp_t above;
+    stamp_t fits;
+    differ = later ^ earlier;
+    above  = differ >> 1;
+    fits   = (differ & (later ^ above)) | ~(differ | above);
+    return differ[0] && &fits;
+  endfunction
+
   // Compare candidates with the sibling floor
   // The floor bounds every key that can reach the sibling from this cycle on,
-  // so it also bounds those that arrive after the registered decision acts.
-  // A left key equal to the right floor may pass, because ties go left, and
-  // a right key equal to an open left floor may pass too.
+  // so it also bounds those that arrive after the registered decision acts,
+  // and past an open floor those keys are later than the floor. Ties go left,
+  // so a left key may pass a right floor it equals, or one past it when the
+  // floor is open, and a right key may pass an open left floor it equals. The
+  // one-past compare is an equality to keep an adder off the floor path.
   for (genvar s = 0; s < SOURCES; s++) begin : g_floor
-    assign left_before_floor[s] = !stamp_before(right_floor_key, left_key[s]);
+    logic left_one_past;
+    assign left_one_past = right_floor_open && key_follows(left_key[s], right_floor_key);
+    assign left_before_floor[s] = !stamp_before(right_floor_key, left_key[s]) || left_one_past;
     assign right_before_floor[s] = left_floor_open ? !stamp_before(
         left_floor_key, right_key[s]
     ) : stamp_before(

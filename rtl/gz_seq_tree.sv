@@ -43,11 +43,7 @@ module gz_seq_tree
   logic   [LAST:2] below;
   stamp_t [LAST:2] floor_key;
   stamp_t [LAST:2] floor_next;
-  // Only a left floor is read open, and the root's right child has no parent
-  // that combines it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic   [LAST:2] floor_open;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic   [LAST:2] floor_open_next;
 
   // Attach leaves
@@ -89,6 +85,7 @@ module gz_seq_tree
         .right_from_push(from_push[2*n+1]),
         .right_below(below[2*n+1]),
         .right_floor_key(floor_key[2*n+1]),
+        .right_floor_open(floor_open[2*n+1]),
         .right_pop(pop[2*n+1]),
         .out_pop(pop[n]),
         .out_valid(valid[n]),
@@ -112,7 +109,8 @@ module gz_seq_tree
   end
 
   // Mark a floor as open when no token that is not yet in sight can carry its
-  // key, so that a lone head of that key may pass it on either side
+  // key, so that a lone right head of that key, or a lone left head one past
+  // it, may pass it
   // A fresh-time floor is open, because an entry of that stamp would have been
   // released in the next cycle and would now be arriving beside the lone head.
   // So is the key of a candidate released in that cycle, which every later

@@ -16,6 +16,7 @@ module gz_seq_node_chk
     input token_t right_token,
     input logic   right_below,
     input stamp_t right_floor_key,
+    input logic   right_floor_open,
     input logic   right_pop,
     input logic   right_from_tail,
     input logic   right_older,
@@ -30,6 +31,7 @@ module gz_seq_node_chk
   stamp_t left_floor_q;
   logic   left_open_q;
   stamp_t right_floor_q;
+  logic   right_open_q;
   logic left_before_floor;
   logic right_before_floor;
   logic left_wins;
@@ -48,11 +50,13 @@ module gz_seq_node_chk
     left_floor_q  <= left_floor_key;
     left_open_q   <= left_floor_open;
     right_floor_q <= right_floor_key;
+    right_open_q  <= right_floor_open;
   end
 
   // Decide from the current heads alone
   assign heads_right_older = stamp_before(right_token.key, left_token.key);
-  assign left_before_floor = !stamp_before(right_floor_q, left_token.key);
+  assign left_before_floor = !stamp_before(right_floor_q, left_token.key) ||
+      (right_open_q && left_token.key == right_floor_q + 1'b1);
   assign right_before_floor = left_open_q ? !stamp_before(left_floor_q, right_token.key) :
       stamp_before(right_token.key, left_floor_q);
   assign left_wins = left_valid &&
@@ -110,6 +114,7 @@ bind gz_seq_node gz_seq_node_chk u_node_chk (
     .right_token(right_token),
     .right_below(right_below),
     .right_floor_key(right_floor_key),
+    .right_floor_open(right_floor_open),
     .right_pop(right_pop),
     .right_from_tail(right_from_tail),
     .right_older(right_older),

@@ -1469,6 +1469,142 @@ module tb_gz_sequencer;
     finish_test("lone_head_floor");
   endtask
 
+  // A lone left head passes an open right floor one below its key
+  // The plan is a bounded work conservation counterexample at 4 venues, with
+  // venues 2 and 3 moved to venues 8 and 9 so that each pair of siblings and
+  // each side of the root stays the same. Venue 9 loses a tie to venue 8 and
+  // holds an entry for a cycle, so its right floor at the root is the key of
+  // its entry stamped base + 2, and open. Venue 0's token stamped base + 3 then
+  // stands alone at the left of the root while venue 9's next token climbs on
+  // the right. Venues 0 and 8 run out of credit, and the spare root holds venue
+  // 0's spare token for that credit token. Venue 0 must be granted in the slot
+  // after venue 9's entry stamped base + 2, when its entry is 9 cycles old.
+  task automatic test_open_right_floor();
+    longint base;
+    longint venue9_third;
+    longint venue0_first;
+    int venue9_grants;
+    $display("test open_right_floor: venue 0's token one past an open right floor stands alone at the root");
+    set_config(0, 8);
+    config_bus.active.credit_max[0] = CREDIT_MAX_W'(1);
+    config_bus.active.credit_max[8] = CREDIT_MAX_W'(1);
+    config_bus.active.credit_max[9] = CREDIT_MAX_W'(7);
+    reset_all(40, 2);
+    wait_init();
+    base = cycle + 4;
+
+    // Plan the arrivals of venues 0, 1, 8 and 9
+    plan[8].push_back(base);
+    plan[8].push_back(base + 4);
+    for (int c = 0; c < 8; c++) begin
+      if (c < 3 || c >= 5) begin
+        plan[9].push_back(base + longint'(c));
+      end
+    end
+    for (int c = 3; c < 5; c++) begin
+      plan[0].push_back(base + longint'(c));
+      plan[1].push_back(base + longint'(c));
+    end
+    traffic[0] = TRAFFIC_PLAN;
+    traffic[1] = TRAFFIC_PLAN;
+    traffic[8] = TRAFFIC_PLAN;
+    traffic[9] = TRAFFIC_PLAN;
+    traffic_on = 1'b1;
+
+    // Note venue 9's third grant and venue 0's first
+    venue9_third = -1;
+    venue0_first = -1;
+    venue9_grants = 0;
+    while (cycle < base + 40) begin
+      @(negedge clk);
+      if (queue_bus.pop_valid && queue_bus.pop_venue == 4'd9) begin
+        venue9_grants++;
+        if (venue9_grants == 3) begin
+          venue9_third = cycle;
+        end
+      end
+      if (queue_bus.pop_valid && queue_bus.pop_venue == 4'd0 && venue0_first < 0) begin
+        venue0_first = cycle;
+      end
+    end
+    drain(500);
+    $display("  venue 9's third grant in cycle %0d, venue 0's first in cycle %0d (%0d cycles after acceptance), spare root held in %0d live slots",
+             venue9_third - base, venue0_first - base, venue0_first - base - 3, spare_hold_seen);
+    if (venue9_third < 0 || venue0_first != venue9_third + 1) begin
+      fail("venue 0's token was not granted in the slot after venue 9's entry stamped base + 2");
+    end
+    if (live_grants[0] != 2 || live_grants[1] != 2 || live_grants[8] != 2 || live_grants[9] != 6) begin
+      fail("an entry of the plan was not granted");
+    end
+    if (spare_hold_seen == 0) begin
+      fail("the spare root was never held for an on-time credit token");
+    end
+    finish_test("open_right_floor");
+  endtask
+
+  // A lone left head waits beside a right floor held back by a held leaf
+  // The plan is the second bounded work conservation counterexample at 4
+  // venues, moved to venues 1, 8 and 9 as in open_right_floor. Venue 9 loses
+  // a tie to venue 8 and holds its entry stamped base + 2 for a cycle, so its
+  // leaf floors at that key, open, when it releases it, although nothing of
+  // venue 9 follows. Venue 1's entry stamped base + 4 then stands alone at the
+  // left of the root while venue 8's entry stamped base + 5 climbs on the
+  // right, and every older token has been granted. It must be granted in the
+  // slot after venue 9's entry stamped base + 2, exactly the grant latency
+  // after its acceptance.
+  task automatic test_held_right_floor();
+    longint base;
+    longint venue9_third;
+    longint venue1_first;
+    int venue9_grants;
+    $display("test held_right_floor: venue 1's token two past a held right floor stands alone at the root");
+    set_config(0, 8);
+    reset_all(40, 2);
+    wait_init();
+    base = cycle + 4;
+
+    // Plan the arrivals of venues 1, 8 and 9
+    plan[8].push_back(base);
+    plan[8].push_back(base + 5);
+    for (int c = 0; c < 3; c++) begin
+      plan[9].push_back(base + longint'(c));
+    end
+    plan[1].push_back(base + 4);
+    traffic[1] = TRAFFIC_PLAN;
+    traffic[8] = TRAFFIC_PLAN;
+    traffic[9] = TRAFFIC_PLAN;
+    traffic_on = 1'b1;
+
+    // Note venue 9's third grant and venue 1's first
+    venue9_third = -1;
+    venue1_first = -1;
+    venue9_grants = 0;
+    while (cycle < base + 40) begin
+      @(negedge clk);
+      if (queue_bus.pop_valid && queue_bus.pop_venue == 4'd9) begin
+        venue9_grants++;
+        if (venue9_grants == 3) begin
+          venue9_third = cycle;
+        end
+      end
+      if (queue_bus.pop_valid && queue_bus.pop_venue == 4'd1 && venue1_first < 0) begin
+        venue1_first = cycle;
+      end
+    end
+    drain(500);
+    $display("  venue 9's third grant in cycle %0d, venue 1's first in cycle %0d (%0d cycles after acceptance)",
+             venue9_third - base, venue1_first - base, venue1_first - base - 4);
+    if (venue9_third < 0 || venue1_first != venue9_third + 1 ||
+        venue1_first != base + 4 + longint'(GRANT_LATENCY)) begin
+      fail($sformatf("venue 1's token was not granted in the slot after venue 9's entry stamped base + 2, %0d cycles after its acceptance",
+                     GRANT_LATENCY));
+    end
+    if (live_grants[1] != 1 || live_grants[8] != 2 || live_grants[9] != 3) begin
+      fail("an entry of the plan was not granted");
+    end
+    finish_test("held_right_floor");
+  endtask
+
   initial begin
     errors = 0;
     test_errors = 0;
@@ -1492,6 +1628,8 @@ module tb_gz_sequencer;
         "one_venue_burst": test_one_venue_burst();
         "eight_bursts": test_eight_bursts(10000);
         "lone_head_floor": test_lone_head_floor();
+        "open_right_floor": test_open_right_floor();
+        "held_right_floor": test_held_right_floor();
         default: fail($sformatf("unknown unit test %s", unit_test));
       endcase
       if (passed + failed == 0) begin
