@@ -928,7 +928,8 @@ module seq_formal
   end
 
   // A venue's credit counters match its tokens, and the grants left until
-  // its newest token released on time has gone never exceed them
+  // its newest token released on time has gone never exceed them. Its spare
+  // tokens may wait in the spare tree meanwhile, but none is granted.
   logic ok_counters;
 
   always_comb begin
@@ -942,6 +943,7 @@ module seq_formal
       end
       ok_counters &= int'(credit_held[v]) == count;
       ok_counters &= on_time_left[v] <= credit_held[v];
+      ok_counters &= !(dut.spare_granted[v] && on_time_left[v] != '0);
     end
   end
 

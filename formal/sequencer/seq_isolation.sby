@@ -23,7 +23,7 @@
 # with two (B = 16). The check runs in the step of the grant, so this depth
 # reaches the first case and not the second. make formal-seq-isolation-deep
 # runs a copy of this script at depth 25, which reaches both, outside CI. It
-# passed in 697 s on this RTL.
+# passed in 596 s on this RTL.
 #
 # The worst case itself was not reached. With venue 0 as the only flooding
 # venue, a search from reset for a wait of the bound minus one (9 other
@@ -38,7 +38,8 @@
 # 32. Memories are mapped to registers before every register without a reset
 # is set to zero, so unwritten queue slots start at zero as well. The
 # invariants of the order proof are not asserted here. bmc3 runs with its
-# CaDiCaL solver. The check passed in 100 s of one core.
+# CaDiCaL solver. The check passed in 120 s of processor time (325 s of wall
+# time) while the machine ran about 35 other jobs on its 8 cores.
 
 [options]
 mode bmc

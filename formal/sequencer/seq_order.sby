@@ -37,8 +37,10 @@
 #                          credit tree, and a token lies in its own venue's
 #                          subtree
 #   a_counters             a leaf's count of its credit tokens matches its
-#                          tokens, and its count of grants left until its
-#                          newest on-time token has gone is no larger
+#                          tokens, its count of grants left until its newest
+#                          on-time token has gone is no larger, and no spare
+#                          token of the venue is granted while that count is
+#                          not zero
 #   a_entries              while its venue's newest on-time credit token is
 #                          at or behind it, a credit token stands for the
 #                          entry as far from its venue's queue head as the
@@ -65,8 +67,8 @@
 # tokens is in the credit tree and it releases no spare token. Time rises by
 # one every cycle and is counted in the full 64 bits. Memories are mapped to
 # registers, and registers without a reset start at zero, which only the base
-# case sees. The proof took 2,051 s (34 minutes) of one core beside other
-# jobs.
+# case sees. The proof took 1,876 s of processor time (32 minutes) while the
+# machine ran 15 to 27 other jobs on its 8 cores.
 
 [options]
 mode prove

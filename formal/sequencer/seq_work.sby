@@ -18,15 +18,19 @@
 # be granted in step 8. The order proof's invariants are not asserted here.
 # bmc3 runs with its CaDiCaL solver.
 #
-# On this RTL the check fails in step 12, after 84 s. In that live slot the
-# credit root is empty and the spare root, holding a spare token of venue 0,
-# is refused, while venues 0, 1 and 2 store entries accepted 6 or more cycles
-# earlier. In step 10 venue 0's on-time credit token, keyed 4, stood alone at
-# the left child of the root and was not taken, because the right floor was
-# 3, the key of a venue 3 token released in step 8 that had by then climbed
-# into the right child. That floor is open, so every token still to come on
-# the right is keyed 4 or later and would lose a tie to the left head, but
-# the root node reads only a left floor as open.
+# On this RTL the check fails in step 12, after 69 s on a lightly loaded
+# machine. In that live slot both roots are empty while venue 1 stores an
+# entry accepted 6 cycles earlier. Venues 2 and 3 accept entries stamped 1,
+# and venue 3 two more stamped 2 and 3. Venue 3's token loses the tie to
+# venue 2's and its leaf FIFO fills, so it holds its entry stamped 3 for a
+# cycle. When the leaf releases that entry in step 8, it floors at 3, open,
+# because a leaf that has held a candidate cannot tell whether another
+# releasable entry follows, and none does. In step 11 venue 1's token keyed 5
+# stands alone at the left child of the root while venue 2's token keyed 6
+# climbs on the right. The root node decided in step 10 on that right floor
+# of 3, which a left key of 5 does not pass, so the token reaches the root in
+# step 13. An exact floor needs the reserved queue to report a second
+# releasable entry.
 
 [options]
 mode bmc
