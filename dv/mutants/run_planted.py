@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Planted faults against the proofs
+# Planted faults against the proofs and tests
 
 import argparse
 import concurrent.futures
@@ -16,6 +16,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(__file__).resolve().parent / "planted.tsv"
 WORK = ROOT / "build" / "planted"
 COPY = ["rtl", "formal", "dv/checkers"]
+SIM_COPY = ["rtl", "dv", "tools", "Makefile"]
 RUN_TIMEOUT = 1200
 
 
@@ -29,7 +30,7 @@ def run(row: dict, work: pathlib.Path = WORK, limit: int = RUN_TIMEOUT) -> tuple
     # Apply the fault to a copy of the tree
     start = time.monotonic()
     tree = work / row["id"]
-    fresh_copy(ROOT, tree, COPY)
+    fresh_copy(ROOT, tree, SIM_COPY if row["mode"] == "sim" else COPY)
     target = tree / row["file"]
     lines = target.read_text().splitlines(keepends=True)
     matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
@@ -37,6 +38,8 @@ def run(row: dict, work: pathlib.Path = WORK, limit: int = RUN_TIMEOUT) -> tuple
         return False, f"the old line occurs {len(matches)} times in {row['file']}", 0.0
     replace_line(lines, matches[0], row["new"])
     target.write_text("".join(lines))
+    if row["mode"] == "sim":
+        return simulate(row, tree, limit, start)
 
     # Run the proof on the copy as a bounded check from reset, with the
     # proof's own engine, which writes the trace of a caught fault
@@ -63,6 +66,35 @@ def run(row: dict, work: pathlib.Path = WORK, limit: int = RUN_TIMEOUT) -> tuple
     step = re.findall(r"failed assertion \S+ at \S+ step (\d+)", result.stdout)
     where = f" in step {step[0]}" if step else ""
     return True, f"caught by {' '.join(failed)}{where}", elapsed
+
+
+def simulate(row: dict, tree: pathlib.Path, limit: int, start: float) -> tuple[bool, str, float]:
+    # Run the named test on the copy with no known failures
+    test = row["proof"]
+    try:
+        result = subprocess.run([sys.executable, "dv/run_tests.py", "--simulator", "sim", "--jobs", "1",
+                                 "--known", "/dev/null", "--out", "build/planted", "--tests", test],
+                                cwd=tree, capture_output=True, text=True, timeout=limit)
+    except subprocess.TimeoutExpired:
+        return False, f"no result within {limit} s", time.monotonic() - start
+    elapsed = time.monotonic() - start
+    output = result.stdout + result.stderr
+    if "compile failed" in output:
+        return False, "the faulted copy does not compile", elapsed
+    if "timed out" in output:
+        return False, "the simulation hit its wall-clock limit", elapsed
+    if "0 passed, 1 failed" not in output:
+        return False, "the test passed, the fault was not caught", elapsed
+
+    # Name the failed assertions and a cycle watchdog from the log
+    log_path = tree / "build" / "planted" / "tests" / test / "sim.log"
+    log = log_path.read_text(errors="replace") if log_path.exists() else ""
+    failed = sorted(set(re.findall(r"Scope: \S*?\.(a_\w+)\s", log)))
+    if re.search(r"(?im)^(ERROR|FAIL).*watchdog", log):
+        failed.append("watchdog")
+    if row["caught_by"] not in failed:
+        return False, f"failed on {' '.join(failed) or 'no named assertion'}, not on {row['caught_by']}", elapsed
+    return True, f"caught by {' '.join(failed)}", elapsed
 
 
 def main() -> int:
