@@ -10,7 +10,7 @@ FEED_TOP := gz_feed_top
 
 build_param = $(if $(filter montage,$(1)),1,0)
 
-.PHONY: all lint lint-format lint-verilator lint-slang lint-feed elab test formal formal-seq-isolation-deep mutants feed-mutants model clean
+.PHONY: all lint lint-format lint-verilator lint-slang lint-feed elab test formal formal-seq-isolation-deep formal-seq-order-proof mutants feed-mutants model clean
 
 all: lint elab test
 
@@ -78,6 +78,22 @@ formal-seq-isolation-deep:
 	sby -f -d $(SEQ_DEEP_DIR)/$(SEQ_DEEP_NAME) $(SEQ_DEEP_DIR)/$(SEQ_DEEP_NAME).sby > $(SEQ_DEEP_DIR)/$(SEQ_DEEP_NAME).log 2>&1; \
 	status=$$(cat $(SEQ_DEEP_DIR)/$(SEQ_DEEP_NAME)/status 2>/dev/null | cut -d' ' -f1); \
 	echo "formal: sequencer/seq_isolation at depth $(SEQ_DEEP_DEPTH): $${status:-ERROR} ($$(( $$(date +%s) - start )) s)"; \
+	[ "$$status" = PASS ]
+
+# Prove the sequencer's order by k-induction, outside CI, on a generated copy
+# CI runs the same harness as a bounded check from reset.
+SEQ_ORDER_DIR ?= $(BUILD_DIR)/formal-order
+
+formal-seq-order-proof:
+	@mkdir -p $(SEQ_ORDER_DIR)
+	@sed -e 's/^mode .*/mode prove/' -e 's/^depth .*/depth 2/' -e 's/^abc bmc3 -c$$/smtbmc bitwuzla/' \
+	  -e 's|^\.\./\.\./|$(CURDIR)/|' -e 's|^seq_formal\.sv$$|$(CURDIR)/formal/sequencer/seq_formal.sv|' \
+	  formal/sequencer/seq_order.sby > $(SEQ_ORDER_DIR)/seq_order_proof.sby
+	@echo "formal: sequencer/seq_order by k-induction, started $$(date -u +%H:%M:%S)"
+	@start=$$(date +%s); \
+	sby -f -d $(SEQ_ORDER_DIR)/seq_order_proof $(SEQ_ORDER_DIR)/seq_order_proof.sby > $(SEQ_ORDER_DIR)/seq_order_proof.log 2>&1; \
+	status=$$(cat $(SEQ_ORDER_DIR)/seq_order_proof/status 2>/dev/null | cut -d' ' -f1); \
+	echo "formal: sequencer/seq_order by k-induction: $${status:-ERROR} ($$(( $$(date +%s) - start )) s)"; \
 	[ "$$status" = PASS ]
 
 # Mutation runs of units whose tests pass, both blocks

@@ -11,8 +11,14 @@
 # token in the tree, which another choice of the input watches. The keying
 # rule of every release is checked beside the order (a_key_rule).
 #
-# Proof by k-induction at depth 2. The induction step holds with the
-# following invariants, each asserted in every step. The least key an
+# CI runs this script as a bounded check from reset, 20 cycles deep, with
+# every invariant below asserted as well. make formal-seq-order-proof runs a
+# copy of it by k-induction at depth 2, which proves the order for every
+# trace, outside CI, because it needs about 32 minutes of one core and CI
+# runs its proofs beside the tests.
+#
+# The induction step holds with the following invariants, each asserted in
+# every step. The least key an
 # unreleased entry can still get is its stamp, or the release time when its
 # venue is backlogged or the entry came through the pool.
 #
@@ -67,15 +73,16 @@
 # tokens is in the credit tree and it releases no spare token. Time rises by
 # one every cycle and is counted in the full 64 bits. Memories are mapped to
 # registers, and registers without a reset start at zero, which only the base
-# case sees. The proof took 1,876 s of processor time (32 minutes) while the
-# machine ran 15 to 27 other jobs on its 8 cores.
+# case sees. The induction proof took 1,876 s of processor time (32 minutes)
+# while the machine ran 15 to 27 other jobs on its 8 cores. The bounded check
+# with bmc3 and its CaDiCaL solver passed in 408 s beside a few other jobs.
 
 [options]
-mode prove
-depth 2
+mode bmc
+depth 20
 
 [engines]
-smtbmc bitwuzla
+abc bmc3 -c
 
 [script]
 read_slang -DCHECK_ORDER=1 -G RESERVED=2 gz_pkg.sv gz_config_if.sv gz_queue_if.sv gz_walk_if.sv gz_credit_if.sv gz_op_if.sv gz_seq_fifo.sv gz_seq_node.sv gz_seq_tree.sv gz_seq_credit.sv gz_seq_leaf.sv gz_issue.sv gz_sequencer.sv gz_ingress_reserved.sv seq_formal.sv --top seq_formal
