@@ -17,7 +17,10 @@ reached by directed unit tests and a bounded search, and R7-3 a hang that
 the first fix of them brought in, found by the top-level tests. The R8 rows
 are faults of the sequencer found by top-level tests of work conservation,
 and R8-4 to R8-7 by a review of their fix that worked cases through the
-design and ran them in a copy of the sequencer's testbench. The last
+design and ran them in a copy of the sequencer's testbench. R8-8 is a
+fault of the overflow path found by the same tests, and R8-9 and R8-10
+faults of the merge node and the leaf floor found by the bounded work
+conservation check, R8-10 also by a seed sweep of the top-level tests. The last
 column names the test, proof or assertion that exercises the case, and what it
 showed when it was last run.
 
@@ -423,6 +426,54 @@ Findings
        releasable. Listed in the known issues of the README.
      - Top-level ``held_leaf_order_2``, ``_4``, ``_6`` and ``_8`` in both
        builds, which fail and are listed as known failures.
+   * - R8-8
+     - Venue 3 drains a full pool alone while it keeps sending with one
+       arrival in eleven skipped. The overflow path (spill register, pool
+       write, pool read, landing) is a fixed pipeline 3 cycles longer than
+       the direct path, and a venue leaves it only after an arrival gap of
+       3 cycles, so once its stock of landed entries is used up each
+       one-cycle gap is an idle live slot while an entry accepted 9 or 10
+       cycles earlier waits on the overflow path.
+     - serious
+     - A spill register whose venue has no pool entry and no refill in
+       flight moves its entry straight to the reserved entries, and a refill
+       of the entry spilled in the cycle before lands from a copy of the
+       spill data when no RAM read lands then. Both are keyed late. Each
+       arrival gap takes a cycle off the path.
+     - Top-level ``pool_drain_steps`` in both builds (three idle slots before
+       the fix), unit ``pool_drain_gaps`` of the ingress, cover points
+       ``cp_spill_move`` and ``cp_forward_land``, and the pool proof. Pass.
+   * - R8-9
+     - Found by the bounded work conservation check. A lone left head keyed
+       4 waits at the root beside an open right floor of 3, although every
+       token still to come on the right is keyed 4 or later and would lose
+       the tie, while the spare root is refused for the same venue, so the
+       slot is idle.
+     - serious
+     - Each merge node reads its right floor's open flag, and a lone left
+       head passes an open right floor that it follows by one.
+     - Unit test ``unit_sequencer_open_right_floor``, the node checker's
+       ``a_take_left`` and the order proof. Pass.
+   * - R8-10
+     - Found by the same check after R8-9's fix. Venues 2 and 3 accept
+       entries stamped 1, and venue 3 two more stamped 2 and 3. Venue 3's
+       token loses the tie, its leaf FIFO fills and it holds its entry
+       stamped 3 for a cycle. On releasing it the leaf floors at 3, because
+       it cannot tell that no releasable entry follows, so venue 1's lone
+       head keyed 5 waits at the root while its entry is 6 cycles old. A
+       seed sweep found an idle slot with an 8-cycle-old entry under
+       ordinary traffic too (``isolation_switching`` at seed 217), reduced
+       to six records of four venues within their credit with egress never
+       held (``work_tie_burst_lone_head``). That case was not traced, and it
+       involves a tie and a venue sending three records in a row.
+     - serious
+     - None yet. The reserved queue would have to report whether a second
+       releasable entry follows the one released, so that the leaf can
+       floor at the fresh time. Listed in the known issues of the README.
+     - Top-level ``work_tie_burst_lone_head`` and
+       ``isolation_switching_217`` in both builds, unit
+       ``unit_sequencer_held_right_floor`` and ``sequencer/seq_work``, which
+       fail and are listed as known failures.
 
 Feed handler
 ------------

@@ -383,8 +383,25 @@ Ordering and fairness
        bursts and floods, and under heavy load on shared symbols with held
        egress (Grant order)
      - ``isolation_switching_<seed>``, ``isolation_shared_held_<seed>``, at
-       seeds 1 to 3, each on both builds
+       seeds 1 to 3, each on both builds, and ``isolation_switching`` at
+       seed 217 in both builds, which fails (known issue)
      - ``cp_lone_head_pass``, ``cp_drop``, ``cp_egress_credit_stop``
+   * - A lone left head beside an open right floor that it follows by one,
+       and a lone head beside the floor of a leaf that has just released a
+       held candidate (Grant order, Latency and throughput)
+     - unit ``open_right_floor`` and ``held_right_floor``, and
+       ``work_tie_burst_lone_head`` on both builds (the last two fail, known
+       issue)
+     -
+   * - Sweeps under full live load, commits of SHARE and CREDIT_MAX in
+       mid-run, refused commits, HALT, egress held in phases, venues
+       switching between silence, bursts and floods into the pool, POOL_LIMIT
+       changes, a reset with the pool full and shared symbols, all mixed
+       (Ordering and fairness, Overflow, Registers)
+     - ``soak_sweep_live_commits``, ``soak_held_floods_pool_reset``,
+       ``soak_commits_halts_switching``, ``soak_own_symbols_token_wait``,
+       ``soak_reserved_edge_bursts``, each on both builds
+     -
    * - The edges of the conforming definition: a venue with refilled entries
        waiting, entries released after their venue started to spill, credit
        bursts of CREDIT_MAX, venues moving in and out of their shares, and a
