@@ -51,10 +51,16 @@ export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)macro_place.tcl
 # Hold is repaired to 20 ps in these units. The port clock of the publisher
 # and the quote table moved later between the repair after the clock tree and
 # the routed design, so at 20 ps their output ports and register-file data
-# pins missed hold by up to 26 ps. Hold is repaired to 70 ps in the publisher
-# and 60 ps in the quote table. The feed handler's window and frame buffer
-# have the same register-file inputs and outputs, so they take the quote
-# table's hold margin.
+# pins missed hold by up to 26 ps. Hold is repaired to 70 ps in the publisher.
+# The feed handler's window and frame buffer have the same register-file
+# inputs and outputs and still time their ports against the virtual clock, so
+# they keep 60 ps.
+# Hold is repaired to 40 ps in the quote table, whose ports follow one of its
+# own register-file clocks. Endpoints that a repair left near the margin lost
+# up to 35 ps of hold by the routed design, from wires shorter than estimated
+# and a shift of the clock tree. A larger margin pads the row outputs past
+# their share of the period, and at 60 ps they missed setup at WC by up to
+# 22.5 ps.
 SMALL_UNITS = gz_seq_credit gz_seq_leaf% gz_issue
 PIN_BOUND_UNITS = gz_montage_op_candidates%
 MACRO_UNITS = gz_pool
@@ -77,7 +83,7 @@ export CORE_UTILIZATION = 30
 export HOLD_SLACK_MARGIN = 70
 else ifeq ($(DESIGN_NAME),gz_quote_table)
 export CORE_UTILIZATION = 25
-export HOLD_SLACK_MARGIN = 60
+export HOLD_SLACK_MARGIN = 40
 else ifneq ($(filter $(FEED_MACRO_UNITS),$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 30
 export HOLD_SLACK_MARGIN = 60

@@ -12,29 +12,29 @@ set unit_port_times {
     result_out.lookup_symbol 1020
     result_out.lookup_valid 1015
     result_out.op 878
-    result_out.result 683
+    result_out.result 719
     result_out.valid 1097
     row_in.op 449
     row_in.row 260
     row_in.valid 1164
   }
   gz_csr {
-    config_bus.active 607
+    config_bus.active 698
     config_bus.commit 1004
-    config_bus.epoch 1190
+    config_bus.epoch 1191
     config_bus.halt 977
-    config_bus.resync 1150
+    config_bus.resync 1151
     credit.checked 682
     credit.departed 709
-    credit.issue 1335
-    credit.next_sequence 1038
+    credit.issue 1373
+    credit.next_sequence 1043
     credit.published 803
-    events.accepted 820
-    events.depth 1000
-    events.dropped 858
+    events.accepted 809
+    events.depth 1002
+    events.dropped 855
     events.gap 1150
-    events.rejected 815
-    events.resynced 1150
+    events.rejected 817
+    events.resynced 1148
     s_axil_araddr 700
     s_axil_arready 1603
     s_axil_arvalid 700
@@ -52,80 +52,83 @@ set unit_port_times {
     s_axil_wready 1603
     s_axil_wstrb 700
     s_axil_wvalid 700
-    state.init_done 1072
+    state.init_done 1050
     state.stale 1000
-    state.sweep_active 1068
+    state.sweep_active 1083
   }
   gz_ingress_lane {
-    accepted 820
+    accepted 809
     alive 1015
     capture_stamp 1172
-    depth 1000
-    dropped 858
+    depth 1002
+    dropped 855
     gap 1150
     handshake 1307
-    overflow_busy 729
-    pool_count 291
-    pool_limit 607
-    pop 1079
+    overflow_busy 725
+    pool_count 244
+    pool_limit 698
+    pop 1204
     record 700
-    rejected 815
-    resync 1150
-    resynced 1150
-    room 759
-    spill_entry 1032
-    spill_grant 1309
-    spill_valid 390
-    write_entry 1283
-    write_valid 1023
+    rejected 817
+    resync 1151
+    resynced 1148
+    room 705
+    room_for_two 1165
+    spill_entry 1018
+    spill_grant 1610
+    spill_move 653
+    spill_valid 534
+    write_entry 1336
+    write_valid 965
   }
   gz_ingress_reserved {
-    head_entry 1345
-    land_entry 1221
-    land_valid 990
-    pop 1079
-    refill_reserve 620
-    refill_room 1248
-    release_refilled 752
-    release_stamp 680
+    head_entry 1344
+    land_entry 1623
+    land_valid 1208
+    pop 1204
+    refill_reserve 996
+    refill_room 1372
+    release_refilled 774
+    release_stamp 699
     release_take 1160
-    room 759
-    unreleased 906
-    write_entry 1283
-    write_valid 1023
+    room 705
+    room_for_two 1165
+    unreleased 908
+    write_entry 1336
+    write_valid 965
   }
   gz_issue {
-    credit_root_pop 1340
-    credit_root_valid 262
-    credit_root_venue 303
+    credit_root_pop 1381
+    credit_root_valid 303
+    credit_root_venue 338
     effective_mask 1282
-    epoch 1190
-    grant 1141
-    grant_venue 645
+    epoch 1191
+    grant 1566
+    grant_venue 715
     head 1165
     head_valid 1144
     head_venue 1164
-    init_active 368
+    init_active 492
     init_symbol 1177
     init_take 915
-    issue 1335
+    issue 1373
     op 874
     op_valid 1006
-    rank 607
+    rank 698
     returned 900
-    slot 846
-    spare_root_pop 1340
-    spare_root_valid 693
-    spare_root_venue 303
-    sweep_active 508
+    slot 869
+    spare_root_pop 1381
+    spare_root_valid 769
+    spare_root_venue 338
+    sweep_active 632
     sweep_symbol 1183
     sweep_take 1291
-    tie_rule 607
+    tie_rule 698
   }
   gz_montage_compact {
     eligible_in 889
     head_in 889
-    levels_out 683
+    levels_out 719
     price_in 1177
     size_in 1177
     venues_in 1177
@@ -150,20 +153,20 @@ set unit_port_times {
     row_in 260
   }
   gz_pool {
-    land_entry 1221
-    land_valid 881
-    land_venue 888
-    pool_count 291
-    refill_grant 620
-    refill_room 1248
-    spill_entry 1032
-    spill_grant 1309
-    spill_valid 390
+    land_entry 1263
+    land_valid 848
+    land_venue 921
+    pool_count 244
+    refill_grant 715
+    refill_room 1372
+    spill_entry 1018
+    spill_grant 1610
+    spill_valid 801
   }
   gz_publisher {
     credit.checked 682
     credit.departed 709
-    credit.next_sequence 1038
+    credit.next_sequence 1043
     credit.published 803
     credit.returned 900
     egress_tdata 1603
@@ -172,7 +175,7 @@ set unit_port_times {
     result_in.lookup_symbol 1020
     result_in.lookup_valid 1091
     result_in.op 878
-    result_in.result 683
+    result_in.result 719
     result_in.valid 1117
   }
   gz_quote_table {
@@ -183,521 +186,521 @@ set unit_port_times {
     row_out.valid 1164
   }
   gz_seq_credit {
-    credit_max 607
-    has_credit 805
-    pay 1155
-    share 607
-    slot 846
+    credit_max 698
+    has_credit 814
+    pay 1184
+    share 698
+    slot 869
   }
   gz_seq_leaf__08de61bf {
-    backlogged 867
-    credit_from_push 1336
+    backlogged 859
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 538
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 611
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__0b0d407d {
-    backlogged 796
-    credit_from_push 1336
+    backlogged 834
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 528
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 587
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__5e168d39 {
-    backlogged 824
-    credit_from_push 1336
+    backlogged 828
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 527
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 586
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__764bfb0a {
-    backlogged 800
-    credit_from_push 1336
+    backlogged 816
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 523
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 584
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__86018a26 {
-    backlogged 820
-    credit_from_push 1336
+    backlogged 847
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 537
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 611
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__94452a49 {
-    backlogged 809
-    credit_from_push 1336
+    backlogged 810
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 537
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 611
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__9a804e26 {
-    backlogged 829
-    credit_from_push 1336
+    backlogged 827
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 539
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 613
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__b4d9482b {
-    backlogged 843
-    credit_from_push 1336
+    backlogged 821
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 525
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 585
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__b786e90b {
-    backlogged 787
-    credit_from_push 1336
+    backlogged 814
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 524
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 586
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__bda26f76 {
-    backlogged 866
-    credit_from_push 1336
+    backlogged 846
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    has_credit 805
-    on_time_waiting 527
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    has_credit 814
+    on_time_waiting 584
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__d39cadb0 {
-    backlogged 825
-    credit_from_push 1336
+    backlogged 818
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 540
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 614
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__e692f2b3 {
-    backlogged 839
-    credit_from_push 1336
+    backlogged 824
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 528
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 587
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__f14f972f {
-    backlogged 811
-    credit_from_push 1336
+    backlogged 819
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 541
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 615
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__f4f41377 {
-    backlogged 826
-    credit_from_push 1336
+    backlogged 844
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 540
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 614
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__f5d02092 {
-    backlogged 846
-    credit_from_push 1336
+    backlogged 826
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 522
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 582
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_leaf__f81c4ab0 {
-    backlogged 831
-    credit_from_push 1336
+    backlogged 828
+    credit_from_push 1330
     credit_from_tail 534
-    credit_granted 1533
+    credit_granted 1552
     credit_pop 254
-    credit_push_key 1348
-    credit_tail_key 442
-    credit_token 439
+    credit_push_key 1364
+    credit_tail_key 422
+    credit_token 416
     credit_valid 607
-    credit_wanted 1320
-    floor_fresh 1296
-    floor_open 1418
-    has_credit 805
-    on_time_waiting 541
-    pay 1155
-    release_stamp 680
+    credit_wanted 1319
+    floor_fresh 1299
+    floor_open 1422
+    has_credit 814
+    on_time_waiting 615
+    pay 1184
+    release_stamp 699
     release_take 1160
-    release_time 852
-    spare_from_push 1336
+    release_time 855
+    spare_from_push 1330
     spare_from_tail 534
-    spare_granted 1581
+    spare_granted 1600
     spare_pop 254
-    spare_push_key 1348
-    spare_tail_key 442
-    spare_token 439
+    spare_push_key 1364
+    spare_tail_key 422
+    spare_token 416
     spare_valid 607
-    spare_wanted 1320
-    unreleased 906
+    spare_wanted 1319
+    unreleased 908
   }
   gz_seq_tree {
     fresh_time 1193
-    leaf_floor_fresh 1296
-    leaf_floor_open 1418
-    leaf_from_push 1336
+    leaf_floor_fresh 1299
+    leaf_floor_open 1422
+    leaf_from_push 1330
     leaf_from_tail 534
     leaf_pop 254
-    leaf_push_key 1348
-    leaf_tail_key 442
-    leaf_token 439
+    leaf_push_key 1364
+    leaf_tail_key 422
+    leaf_token 416
     leaf_valid 607
-    leaf_wanted 1320
-    root_pop 1340
-    root_token 303
-    root_valid 262
+    leaf_wanted 1319
+    root_pop 1381
+    root_token 338
+    root_valid 303
   }
   gz_venue_state {
-    config_bus.active 607
+    config_bus.active 698
     config_bus.commit 1004
     config_bus.halt 977
     events.alive 1015
-    state.init_done 1072
+    state.init_done 1050
     state.stale 1000
-    state.sweep_active 1068
+    state.sweep_active 1083
     time_ns 700
     walk.effective_mask 1282
-    walk.init_active 368
+    walk.init_active 492
     walk.init_symbol 1177
     walk.init_take 915
-    walk.sweep_active 508
+    walk.sweep_active 632
     walk.sweep_symbol 1183
     walk.sweep_take 1291
   }
