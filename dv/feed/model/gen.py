@@ -265,6 +265,22 @@ def answer_at_loss(feed):
     feed.server_late_risk = True
 
 
+def send_with_hole(venue, line_a):
+    # Send 200 messages on line A with the fourth packet left out, and give
+    # that packet and the end cycle of the frame after it, which opens the stall
+    hole = None
+    reveal_end = 0
+    for index, (seq, payload) in enumerate(venue.packets(200, per_packet=20)):
+        if index == 3:
+            hole = payload
+            line_a.wait(40)
+            continue
+        frame = line_a.send(payload)
+        if index == 4:
+            reveal_end = frame.cycle + frame.beats
+    return hole, reveal_end
+
+
 @case
 def fill_at_request(feed):
     # Line B carries only the packet that line A loses, and its frame ends
@@ -276,15 +292,7 @@ def fill_at_request(feed):
     line_a = Line(feed, fm.INPUT_A)
     line_b = Line(feed, fm.INPUT_B)
     feed.ab_wait = 200
-    payloads = venue.packets(200, per_packet=20)
-    for index, (seq, payload) in enumerate(payloads):
-        if index == 3:
-            hole = payload
-            line_a.wait(40)
-            continue
-        frame = line_a.send(payload)
-        if index == 4:
-            reveal_end = frame.cycle + frame.beats
+    hole, reveal_end = send_with_hole(venue, line_a)
     copy = fm.build_frame(hole, feed.networks[fm.INPUT_B])
     line_b.cycle = reveal_end + feed.ab_wait // feed.time_step + FILL_OFFSET + feed.seed % 16 - (len(copy) + 7) // 8
     line_b.send(hole)
@@ -1407,15 +1415,7 @@ def fill_at_timeout(feed):
     line_b = Line(feed, fm.INPUT_B)
     feed.ab_wait = 200
     feed.request_timeout = 1000
-    payloads = venue.packets(200, per_packet=20)
-    for index, (seq, payload) in enumerate(payloads):
-        if index == 3:
-            hole = payload
-            line_a.wait(40)
-            continue
-        frame = line_a.send(payload)
-        if index == 4:
-            reveal_end = frame.cycle + frame.beats
+    hole, reveal_end = send_with_hole(venue, line_a)
     copy = fm.build_frame(hole, feed.networks[fm.INPUT_B])
     decision = reveal_end + feed.ab_wait // feed.time_step + FILL_OFFSET
     line_b.cycle = decision + feed.request_timeout // feed.time_step + feed.seed % 32 - 12 - (len(copy) + 7) // 8
