@@ -2418,6 +2418,20 @@ def soak_shares(rng, venues, budget):
     return share
 
 
+def soak_commit(case, rng, cycle, share, cap, others, budget, plan):
+    # Commit new shares and caps for the switching venues, or a refused set
+    if rng.random() < 0.2:
+        return soak_refused(case, rng, cycle, share, cap)
+    new_share = soak_shares(rng, others, budget)
+    new_cap = {venue: rng.randint(0, gz.RESERVED_DEPTH) for venue in others}
+    cycle = case.configure(cycle, share=new_share, credit_max=new_cap)
+    for venue in others:
+        share[venue] = new_share[venue]
+        cap[venue] = new_cap[venue]
+    plan.append((cycle, list(share), list(cap)))
+    return cycle
+
+
 def soak_refused(case, rng, cycle, share, cap):
     """Commit a shadow set whose shares add up to more than 224 or with a cap above the reserved
     depth, check and clear COMMIT_ERROR, and write the active shares and caps back to the shadow set."""
@@ -2481,16 +2495,7 @@ def soak_sweep_live_commits(case):
     stop = commit + gz.SWEEP_PERIOD * case.num_symbols + 1_000
     cycle += rng.randint(3_000, 9_000)
     while cycle < stop - 6_000:
-        if rng.random() < 0.2:
-            cycle = soak_refused(case, rng, cycle, share, cap)
-        else:
-            new_share = soak_shares(rng, others, gz.SHARE_LIMIT - 14 * len(steady))
-            new_cap = {venue: rng.randint(0, gz.RESERVED_DEPTH) for venue in others}
-            cycle = case.configure(cycle, share=new_share, credit_max=new_cap)
-            for venue in others:
-                share[venue] = new_share[venue]
-                cap[venue] = new_cap[venue]
-            plan.append((cycle, list(share), list(cap)))
+        cycle = soak_commit(case, rng, cycle, share, cap, others, gz.SHARE_LIMIT - 14 * len(steady), plan)
         cycle += rng.randint(3_000, 9_000)
 
     # Load every live slot while the sweep runs
@@ -2638,16 +2643,7 @@ def soak_own_symbols_token_wait(case):
     plan.append((cycle, list(share), list(cap)))
     cycle += rng.randint(500, 2_000)
     while cycle < stop - 1_000:
-        if rng.random() < 0.2:
-            cycle = soak_refused(case, rng, cycle, share, cap)
-        else:
-            new_share = soak_shares(rng, others, gz.SHARE_LIMIT - 24 * len(steady))
-            new_cap = {venue: rng.randint(0, gz.RESERVED_DEPTH) for venue in others}
-            cycle = case.configure(cycle, share=new_share, credit_max=new_cap)
-            for venue in others:
-                share[venue] = new_share[venue]
-                cap[venue] = new_cap[venue]
-            plan.append((cycle, list(share), list(cap)))
+        cycle = soak_commit(case, rng, cycle, share, cap, others, gz.SHARE_LIMIT - 24 * len(steady), plan)
         if rng.random() < 0.5:
             held = rng.randint(20, 400)
             case.ready(cycle + 50, 0)
