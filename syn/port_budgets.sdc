@@ -19,18 +19,18 @@ set unit_port_times {
     row_in.valid 1164
   }
   gz_csr {
-    config_bus.active 698
+    config_bus.active 663
     config_bus.commit 1004
     config_bus.epoch 1191
     config_bus.halt 977
     config_bus.resync 1151
     credit.checked 682
     credit.departed 709
-    credit.issue 1373
+    credit.issue 1376
     credit.next_sequence 1043
     credit.published 803
     events.accepted 809
-    events.depth 1002
+    events.depth 1000
     events.dropped 855
     events.gap 1150
     events.rejected 817
@@ -60,70 +60,70 @@ set unit_port_times {
     accepted 809
     alive 1015
     capture_stamp 1172
-    depth 1002
+    depth 1000
     dropped 855
     gap 1150
-    handshake 1307
-    overflow_busy 725
-    pool_count 244
-    pool_limit 698
-    pop 1204
+    handshake 1305
+    overflow_busy 721
+    pool_count 239
+    pool_limit 663
+    pop 1251
     record 700
     rejected 817
     resync 1151
     resynced 1148
-    room 705
+    room 752
     room_for_two 1165
     spill_entry 1018
-    spill_grant 1610
-    spill_move 653
-    spill_valid 534
-    write_entry 1336
-    write_valid 965
+    spill_grant 1630
+    spill_move 631
+    spill_valid 524
+    write_entry 1345
+    write_valid 1018
   }
   gz_ingress_reserved {
-    head_entry 1344
-    land_entry 1623
-    land_valid 1208
-    pop 1204
-    refill_reserve 996
-    refill_room 1372
-    release_refilled 774
-    release_stamp 699
-    release_take 1160
-    room 705
+    head_entry 1343
+    land_entry 1496
+    land_valid 1278
+    pop 1251
+    refill_reserve 992
+    refill_room 1400
+    release_refilled 771
+    release_stamp 690
+    release_take 1165
+    room 752
     room_for_two 1165
-    unreleased 908
-    write_entry 1336
-    write_valid 965
+    unreleased 936
+    write_entry 1345
+    write_valid 1018
   }
   gz_issue {
-    credit_root_pop 1381
-    credit_root_valid 303
-    credit_root_venue 338
+    credit_root_pop 1383
+    credit_root_valid 297
+    credit_root_venue 331
     effective_mask 1282
     epoch 1191
-    grant 1566
-    grant_venue 715
+    grant 1133
+    grant_venue 701
     head 1165
     head_valid 1144
     head_venue 1164
-    init_active 492
+    init_active 364
     init_symbol 1177
     init_take 915
-    issue 1373
+    issue 1376
     op 874
     op_valid 1006
-    rank 698
+    rank 663
     returned 900
     slot 869
-    spare_root_pop 1381
-    spare_root_valid 769
-    spare_root_venue 338
-    sweep_active 632
+    spare_root_pop 1383
+    spare_root_valid 774
+    spare_root_venue 331
+    sweep_active 504
     sweep_symbol 1183
     sweep_take 1291
-    tie_rule 698
+    tie_rule 663
   }
   gz_montage_compact {
     eligible_in 889
@@ -153,15 +153,15 @@ set unit_port_times {
     row_in 260
   }
   gz_pool {
-    land_entry 1263
-    land_valid 848
-    land_venue 921
-    pool_count 244
-    refill_grant 715
-    refill_room 1372
+    land_entry 1265
+    land_valid 913
+    land_venue 985
+    pool_count 239
+    refill_grant 727
+    refill_room 1400
     spill_entry 1018
-    spill_grant 1610
-    spill_valid 801
+    spill_grant 1630
+    spill_valid 821
   }
   gz_publisher {
     credit.checked 682
@@ -186,509 +186,510 @@ set unit_port_times {
     row_out.valid 1164
   }
   gz_seq_credit {
-    credit_max 698
-    has_credit 814
-    pay 1184
-    share 698
+    credit_max 663
+    has_credit 834
+    pay 1189
+    share 663
     slot 869
   }
   gz_seq_leaf__08de61bf {
-    backlogged 859
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 611
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 807
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 602
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__0b0d407d {
-    backlogged 834
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
+    backlogged 848
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
     on_time_waiting 587
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__5e168d39 {
-    backlogged 828
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 586
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 859
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 588
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__764bfb0a {
-    backlogged 816
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 584
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 808
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 586
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__86018a26 {
-    backlogged 847
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 611
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 872
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 602
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__94452a49 {
-    backlogged 810
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 611
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 833
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 601
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__9a804e26 {
-    backlogged 827
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 613
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 832
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 603
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__b4d9482b {
-    backlogged 821
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
+    backlogged 828
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
     on_time_waiting 585
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__b786e90b {
-    backlogged 814
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 586
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 839
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 585
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__bda26f76 {
-    backlogged 846
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    has_credit 814
-    on_time_waiting 584
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 850
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 586
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__d39cadb0 {
-    backlogged 818
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 614
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 842
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 605
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__e692f2b3 {
-    backlogged 824
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
+    backlogged 826
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
     on_time_waiting 587
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__f14f972f {
-    backlogged 819
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 615
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 853
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 606
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__f4f41377 {
-    backlogged 844
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 614
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 861
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 604
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__f5d02092 {
-    backlogged 826
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 582
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 829
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 584
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_leaf__f81c4ab0 {
-    backlogged 828
-    credit_from_push 1330
-    credit_from_tail 534
-    credit_granted 1552
-    credit_pop 254
-    credit_push_key 1364
-    credit_tail_key 422
-    credit_token 416
-    credit_valid 607
-    credit_wanted 1319
-    floor_fresh 1299
-    floor_open 1422
-    has_credit 814
-    on_time_waiting 615
-    pay 1184
-    release_stamp 699
-    release_take 1160
-    release_time 855
-    spare_from_push 1330
-    spare_from_tail 534
-    spare_granted 1600
-    spare_pop 254
-    spare_push_key 1364
-    spare_tail_key 422
-    spare_token 416
-    spare_valid 607
-    spare_wanted 1319
-    unreleased 908
+    backlogged 840
+    credit_from_push 1357
+    credit_from_tail 498
+    credit_granted 1537
+    credit_pop 218
+    credit_push_key 1361
+    credit_tail_key 445
+    credit_token 434
+    credit_valid 572
+    credit_wanted 1344
+    floor_fresh 1292
+    floor_open 1427
+    has_credit 834
+    on_time_waiting 605
+    pay 1189
+    release_stamp 690
+    release_take 1165
+    release_time 845
+    spare_from_push 1357
+    spare_from_tail 498
+    spare_granted 1586
+    spare_pop 218
+    spare_push_key 1361
+    spare_tail_key 445
+    spare_token 434
+    spare_valid 572
+    spare_wanted 1344
+    unreleased 936
   }
   gz_seq_tree {
     fresh_time 1193
-    leaf_floor_fresh 1299
-    leaf_floor_open 1422
-    leaf_from_push 1330
-    leaf_from_tail 534
-    leaf_pop 254
-    leaf_push_key 1364
-    leaf_tail_key 422
-    leaf_token 416
-    leaf_valid 607
-    leaf_wanted 1319
-    root_pop 1381
-    root_token 338
-    root_valid 303
+    leaf_floor_fresh 1292
+    leaf_floor_open 1427
+    leaf_from_push 1357
+    leaf_from_tail 498
+    leaf_pop 218
+    leaf_push_key 1361
+    leaf_tail_key 445
+    leaf_token 434
+    leaf_valid 572
+    leaf_wanted 1344
+    root_pop 1383
+    root_token 331
+    root_valid 297
   }
   gz_venue_state {
-    config_bus.active 698
+    config_bus.active 663
     config_bus.commit 1004
     config_bus.halt 977
     events.alive 1015
@@ -697,10 +698,10 @@ set unit_port_times {
     state.sweep_active 1083
     time_ns 700
     walk.effective_mask 1282
-    walk.init_active 492
+    walk.init_active 364
     walk.init_symbol 1177
     walk.init_take 915
-    walk.sweep_active 632
+    walk.sweep_active 504
     walk.sweep_symbol 1183
     walk.sweep_take 1291
   }
