@@ -191,10 +191,15 @@ slots carry live ops.
 
 Each venue v keeps a credit balance in 1/256 units. It starts at
 ``256 * CREDIT_MAX[v]`` after reset. Every slot, live or sweep, adds SHARE[v],
-and the balance is capped at ``256 * CREDIT_MAX[v]``. A commit caps the balance
-at the new CREDIT_MAX. A token's kind is decided on the balance at the start of
-the cycle, and its payment and that slot's SHARE are applied together before
-the cap. Held cycles and initialization cycles earn nothing. The
+and the balance is capped at ``256 * (CREDIT_MAX[v] + W)``, where W is the
+number of the venue's entries that are releasable at the start of the cycle
+(see Tokens and keys), the one whose token is released in that cycle included.
+A venue therefore keeps what it earns while its entries wait for room in its
+leaf FIFO, and the cap falls back to ``256 * CREDIT_MAX[v]`` once it has
+released them. A commit caps the balance with the new CREDIT_MAX. A token's
+kind is decided on the balance at the start of the cycle, and its payment and
+that slot's SHARE are applied together before the cap. Held cycles and
+initialization cycles earn nothing. The
 shares must add up to no more than 224, so that credits never exceed the seven
 live slots in eight while a sweep runs. A commit that breaks this is refused
 (see COMMIT).
@@ -257,15 +262,14 @@ releases is a credit token. A token released within such an interval is a
 conforming token. The Order guarantee speaks of entries whose venue is
 conforming from their acceptance until the release of their token. An entry
 accepted while its venue conforms but released after the venue has started to
-spill is keyed as backlogged and is not covered. With egress never held, every cycle after initialization is a slot, and a
-venue that never has more than RESERVED_DEPTH entries waiting and whose
-arrivals in every window of n cycles since initialization number at most
-``CREDIT_MAX[v] + n * SHARE[v] / 256`` has the credit for each of its tokens
-when the token's entry becomes releasable. A token pays at its release,
-though, and a release waits while the venue's leaf FIFO is full. The balance
-stays at its cap meanwhile and loses what the venue earns, so such a venue
-can still run short and release a spare token after its leaf FIFO has been
-full (see the known issues of the README).
+spill is keyed as backlogged and is not covered. With egress never held,
+every cycle after initialization is a slot, and a venue that never has more
+than RESERVED_DEPTH entries waiting and whose arrivals in every window of n
+cycles since initialization number at most
+``CREDIT_MAX[v] + n * SHARE[v] / 256`` is conforming throughout. Such a
+venue has the credit for each of its tokens when the token's entry becomes
+releasable, and because the cap grows by 256 for every releasable entry, it
+still has it when a full leaf FIFO delays the release.
 
 The sequencer guarantees the following while the time input increases in every
 cycle:

@@ -21,6 +21,7 @@ package gz_pkg;
   localparam int SHARE_W = 9;
   localparam int CREDIT_MAX_W = 5;
   localparam int POOL_LIMIT_W = 10;
+  localparam int RELEASE_COUNT_W = $clog2(RESERVED_DEPTH + 1);
   localparam int STALE_TIMEOUT_W = 32;
   localparam int LEVEL_SIZE_W = 28;
   localparam int NUM_LEVELS = 5;

@@ -7,6 +7,7 @@ interface gz_queue_if #(
 
   // Release candidates, one per venue
   logic [NUM_VENUES-1:0] unreleased;
+  logic [NUM_VENUES-1:0][RELEASE_COUNT_W-1:0] release_count;
   stamp_t [NUM_VENUES-1:0] release_stamp;
   logic [NUM_VENUES-1:0] backlogged;
   logic [NUM_VENUES-1:0] release_take;
@@ -22,6 +23,7 @@ interface gz_queue_if #(
 
   modport ingress(
       output unreleased,
+      output release_count,
       output release_stamp,
       output backlogged,
       input release_take,
@@ -34,6 +36,7 @@ interface gz_queue_if #(
 
   modport sequencer(
       input unreleased,
+      input release_count,
       input release_stamp,
       input backlogged,
       output release_take,
@@ -46,6 +49,7 @@ interface gz_queue_if #(
 
   modport monitor(
       input unreleased,
+      input release_count,
       input release_stamp,
       input backlogged,
       input release_take,
