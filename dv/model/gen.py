@@ -1916,17 +1916,17 @@ def stamp_order_depth(arrivals):
     return depth
 
 
-def held_leaf_order(case, period, plan):
+def held_leaf_order(case, period, plan, older_venues=HELD_OLDER_VENUES):
     # Give venue 1 one credit and just the share of its period, so that its
-    # balance sits at the cap while its leaf is full and the earnings are lost
+    # balance sits at the cap while its leaf is full
     share = {v: 0 for v in range(gz.NUM_VENUES)}
     share[HELD_LEAF_VENUE] = -(-256 // period)
-    for venue in HELD_OLDER_VENUES:
+    for venue in older_venues:
         share[venue] = 16
     for venue in HELD_PROBE_VENUES:
         share[venue] = 8
     credit_max = {HELD_LEAF_VENUE: 1}
-    credit_max.update({v: 16 for v in HELD_OLDER_VENUES})
+    credit_max.update({v: 16 for v in older_venues})
     case.configure(0, share=share, credit_max=credit_max)
     counts = [0] * gz.NUM_VENUES
 
@@ -1982,6 +1982,14 @@ def held_leaf_order(case, period, plan):
 def held_leaf_order_2(case):
     # Four older venues would keep more than RESERVED_DEPTH of venue 1's entries waiting
     held_leaf_order(case, 2, HELD_PAIR_PLAN)
+
+
+@case(BOTH, "rules")
+def held_leaf_credit_kept(case):
+    # Fourteen cycles of older entries from venues 2 and 3 fill the credit tree, so venue 1's leaf is
+    # full while it earns. Its entry of start + 20 must still be a credit token and come before venue
+    # 4's entry of start + 21.
+    held_leaf_order(case, 4, [((2, 3), 14)], older_venues=(2, 3))
 
 
 @case(BOTH, "rules")
