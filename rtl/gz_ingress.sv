@@ -128,6 +128,7 @@ module gz_ingress #(
         .refill_room(refill_room[v]),
         .release_take(queue.release_take[v]),
         .unreleased(queue.unreleased[v]),
+        .release_count(queue.release_count[v]),
         .release_stamp(queue.release_stamp[v]),
         .release_refilled(release_refilled[v]),
         .pop(pop[v]),

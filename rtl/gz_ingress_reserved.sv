@@ -23,6 +23,7 @@ module gz_ingress_reserved #(
     // Release and pop
     input logic release_take,
     output logic unreleased,
+    output logic [gz_pkg::RELEASE_COUNT_W-1:0] release_count,
     output gz_pkg::stamp_t release_stamp,
     output logic release_refilled,
     input logic pop,
@@ -44,9 +45,12 @@ module gz_ingress_reserved #(
   logic store;
   gz_pkg::stamp_t store_stamp;
 
-  // Check the depth is a power of two
+  // Check the depth is a power of two that the release count can hold
   if ((RESERVED_DEPTH & (RESERVED_DEPTH - 1)) != 0) begin : g_depth_check
     $error("RESERVED_DEPTH must be a power of two");
+  end
+  if (RESERVED_DEPTH > gz_pkg::RESERVED_DEPTH) begin : g_count_check
+    $error("RESERVED_DEPTH must not exceed the package's RESERVED_DEPTH");
   end
 
   assign store = write_valid || land_valid;
@@ -80,6 +84,16 @@ module gz_ingress_reserved #(
       pop_pointer <= pop_next;
       room <= (used_next < POINTER_W'(RESERVED_DEPTH));
       room_for_two <= (used_next < POINTER_W'(RESERVED_DEPTH - 1));
+    end
+  end
+
+  // Count the releasable entries for the sequencer's credit cap and floors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_count <= '0;
+    end else begin
+      release_count <= release_count + gz_pkg::RELEASE_COUNT_W'(store) -
+          gz_pkg::RELEASE_COUNT_W'(release_take);
     end
   end
 

@@ -19,6 +19,7 @@ module gz_ingress_chk #(
 
     // Sequencer side
     input logic [NUM_VENUES-1:0] unreleased,
+    input logic [NUM_VENUES-1:0][gz_pkg::RELEASE_COUNT_W-1:0] release_count,
     input logic [NUM_VENUES-1:0] backlogged,
     input logic [NUM_VENUES-1:0] release_take,
     input logic pop_valid,
@@ -77,6 +78,7 @@ module gz_ingress_chk #(
 
   logic [NUM_VENUES-1:0][COUNT_W-1:0] reserved_used;
   logic [NUM_VENUES-1:0][COUNT_W-1:0] released_unpopped;
+  logic [NUM_VENUES-1:0][COUNT_W-1:0] releasable;
   logic [COUNT_W-1:0] pool_used;
   logic [NUM_VENUES-1:0] popped_before;
   logic [NUM_VENUES-1:0][COUNT_W-1:0] spill_wait;
@@ -96,8 +98,11 @@ module gz_ingress_chk #(
     if (!rst_n) begin
       reserved_used <= '0;
       released_unpopped <= '0;
+      releasable <= '0;
     end else begin
       for (int v = 0; v < NUM_VENUES; v++) begin
+        releasable[v] <= releasable[v] + COUNT_W'(write_valid[v] || spill_move[v] ||
+            (land_valid && (land_venue == VENUE_INDEX_W'(v)))) - COUNT_W'(release_take[v]);
         reserved_used[v] <= reserved_used[v]
             + COUNT_W'(write_valid[v] || refill_grant[v] || spill_move[v])
             - COUNT_W'(pop_valid && (pop_venue == VENUE_INDEX_W'(v)));
@@ -386,6 +391,15 @@ module gz_ingress_chk #(
       $error("venue %0d release_take without an unreleased entry", v);
     end
 
+    a_release_count :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        COUNT_W'(release_count[v]) == releasable[v] && unreleased[v] == (release_count[v] != '0))
+    else begin
+      failures++;
+      $error("venue %0d release count %0d, expected %0d releasable entries", v, release_count[v],
+             releasable[v]);
+    end
+
     a_pop_when_released :
     assert property (@(posedge clk) disable iff (!rst_n)
         (pop_valid && (pop_venue == VENUE_INDEX_W'(v))) |-> (released_unpopped[v] != '0))
@@ -530,6 +544,7 @@ bind gz_ingress gz_ingress_chk #(
     .venue_tready(venue_tready),
     .pool_limit(config_bus.active.pool_limit),
     .unreleased(queue.unreleased),
+    .release_count(queue.release_count),
     .backlogged(queue.backlogged),
     .release_take(queue.release_take),
     .pop_valid(queue.pop_valid),
