@@ -10,13 +10,14 @@ module gz_seq_leaf
     input logic clk,
     input logic rst_n,
 
-    input  logic   unreleased,
-    input  stamp_t release_stamp,
-    input  logic   backlogged,
-    input  stamp_t release_time,
-    input  logic   has_credit,
-    output logic   release_take,
-    output logic   pay,
+    input logic unreleased,
+    input logic [RELEASE_COUNT_W-1:0] release_count,
+    input stamp_t release_stamp,
+    input logic backlogged,
+    input stamp_t release_time,
+    input logic has_credit,
+    output logic release_take,
+    output logic pay,
 
     output logic   credit_valid,
     output token_t credit_token,
@@ -52,7 +53,7 @@ module gz_seq_leaf
   logic spare_room;
   logic late;
   logic late_after;
-  logic backlog_deep;
+  logic release_second;
   token_t token;
   // Only the key of a tail token leaves the leaf
   /* verilator lint_off UNUSEDSIGNAL */
@@ -86,10 +87,10 @@ module gz_seq_leaf
   assign on_time_waiting = on_time_left != '0;
 
   // Bound the keys of the tokens still to come, for the trees' floors
-  // Entries land one a cycle, so a leaf that has released every candidate in
-  // its first cycle holds at most one, and after releasing it the next token
-  // comes from an entry that is not yet releasable.
-  assign floor_fresh = !unreleased || (release_take && !backlog_deep);
+  // Once the candidate is released with no second releasable entry behind
+  // it, the next token comes from an entry that is not yet releasable.
+  assign release_second = release_count > RELEASE_COUNT_W'(1);
+  assign floor_fresh = !unreleased || (release_take && !release_second);
   assign floor_open = floor_fresh || release_take;
 
   gz_seq_fifo u_credit_fifo (
@@ -135,15 +136,6 @@ module gz_seq_leaf
       late_after <= 1'b0;
     end else begin
       late_after <= late && unreleased;
-    end
-  end
-
-  // Note a candidate held for a cycle, until no candidate is left
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      backlog_deep <= 1'b0;
-    end else begin
-      backlog_deep <= unreleased && (backlog_deep || !release_take);
     end
   end
 

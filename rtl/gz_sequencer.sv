@@ -119,6 +119,7 @@ module gz_sequencer #(
         .pay(pay[v]),
         .share(config_bus.active.share[v]),
         .credit_max(config_bus.active.credit_max[v]),
+        .release_count(queue.release_count[v]),
         .has_credit(has_credit[v])
     );
 
@@ -129,6 +130,7 @@ module gz_sequencer #(
         .clk(clk),
         .rst_n(rst_n),
         .unreleased(unreleased[v]),
+        .release_count(queue.release_count[v]),
         .release_stamp(queue.release_stamp[v]),
         .backlogged(backlogged[v]),
         .release_time(release_time),

@@ -2,13 +2,14 @@
 
 module gz_seq_credit_chk #(
     parameter int RESERVED_DEPTH = gz_pkg::RESERVED_DEPTH,
-    parameter int BALANCE_W = 13
+    parameter int BALANCE_W = 14
 ) (
     input logic clk,
     input logic rst_n,
     input logic slot,
     input logic pay,
     input logic [gz_pkg::CREDIT_MAX_W-1:0] credit_max,
+    input logic [gz_pkg::RELEASE_COUNT_W-1:0] release_count,
     input logic [BALANCE_W-1:0] balance,
     input logic has_credit
 );
@@ -25,8 +26,9 @@ module gz_seq_credit_chk #(
   logic [BALANCE_W-1:0] balance_q;
   logic earn_free_q;
 
-  assign cap = (int'(credit_max) > RESERVED_DEPTH) ? BALANCE_W'(SHARE_UNIT * RESERVED_DEPTH) :
-      BALANCE_W'(credit_max) * UNIT;
+  // Cap at the clamped CREDIT_MAX plus one credit for each releasable entry
+  assign cap = BALANCE_W'(SHARE_UNIT * ((int'(credit_max) > RESERVED_DEPTH) ? RESERVED_DEPTH :
+      int'(credit_max)) + SHARE_UNIT * int'(release_count));
 
   // Compare against the cap of the previous cycle, as a commit takes a cycle
   always_ff @(posedge clk) begin
@@ -64,6 +66,7 @@ bind gz_seq_credit gz_seq_credit_chk #(
     .slot(slot),
     .pay(pay),
     .credit_max(credit_max),
+    .release_count(release_count),
     .balance(balance),
     .has_credit(has_credit)
 );

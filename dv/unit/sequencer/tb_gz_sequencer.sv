@@ -330,6 +330,19 @@ module tb_gz_sequencer;
         stored[v][released[v]].ready <= at_cycle;
   endfunction
 
+  // Count the releasable entries, which land in order
+  function automatic int releasable(int v, longint at_cycle);
+    int count;
+    count = 0;
+    for (int i = released[v]; i < stored[v].size() && i < DEPTH; i++) begin
+      if (stored[v][i].ready > at_cycle) begin
+        break;
+      end
+      count++;
+    end
+    return count;
+  endfunction
+
   // Follow a release in the specification view
   // An entry is covered when its venue conformed from its acceptance until
   // this release. A covered entry must not find a later one issued already.
@@ -496,6 +509,7 @@ module tb_gz_sequencer;
   always @(posedge clk) begin
     for (int v = 0; v < VENUES; v++) begin
       queue_bus.unreleased[v] <= is_unreleased(v, cycle + 1);
+      queue_bus.release_count[v] <= gz_pkg::RELEASE_COUNT_W'(releasable(v, cycle + 1));
       queue_bus.release_stamp[v] <= is_unreleased(v, cycle + 1) ?
           stored[v][released[v]].entry.stamp : stamp_t'(rand32());
       queue_bus.backlogged[v] <= (pool_count(
@@ -634,7 +648,9 @@ module tb_gz_sequencer;
     // Releases
     for (int v = 0; v < VENUES; v++) begin
       bit paid;
+      int cap;
       paid = 1'b0;
+      cap  = cap_of(v) + SHARE_UNIT * releasable(v, cycle);
       if (take[v]) begin
         if (!is_unreleased(v, cycle)) begin
           fail($sformatf("venue %0d released without an entry", v));
@@ -653,8 +669,8 @@ module tb_gz_sequencer;
       end
       ref_balance[v] = ref_balance[v] - (paid ? SHARE_UNIT : 0) +
           (slot ? int'(config_bus.active.share[v]) : 0);
-      if (ref_balance[v] > cap_of(v)) begin
-        ref_balance[v] = cap_of(v);
+      if (ref_balance[v] > cap) begin
+        ref_balance[v] = cap;
       end
     end
 
