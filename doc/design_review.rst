@@ -5,24 +5,24 @@ The plan of the block was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan, also by
 reading alone, added the R2 cases. Every DR and R2 row held for the plan as it
-was written, and the fix named in the row is the one the design carries, apart
-from DR-5, whose fix R2-2 replaced, and R7-1 to R7-3, whose fixes R8-1
-replaced. Later changes to the design's structure
-were reviewed the same way: R3-1 and R4-1 are faults found in the design, and
-R5-1 records a review of the registered merge node that found none. The R6
-rows are faults in the specification's sequencer promises, found by
-top-level tests written from the specification alone. The R7 rows are
-faults of the sequencer found by reasoning about its keying rules and then
-reached by directed unit tests and a bounded search, and R7-3 a hang that
-the first fix of them brought in, found by the top-level tests. The R8 rows
-are faults of the sequencer found by top-level tests of work conservation,
-and R8-4 to R8-7 by a review of their fix that worked cases through the
-design and ran them in a copy of the sequencer's testbench. R8-8 is a
-fault of the overflow path found by the same tests, and R8-9 and R8-10
-faults of the merge node and the leaf floor found by the bounded work
-conservation check, R8-10 also by a seed sweep of the top-level tests. The last
-column names the test, proof or assertion that exercises the case, and what it
-showed when it was last run.
+was written.
+
+Later changes to the design's structure were reviewed the same way. R3-1 and
+R4-1 are faults found in the design, and R5-1 records a review of the
+registered merge node that found none. The R6 rows are faults in the
+specification's sequencer promises, found by top-level tests written from the
+specification alone. The R7 rows are faults of the sequencer found by
+reasoning about its keying rules and reached by directed unit tests and a
+bounded search, and R7-3 is a hang that the first fix of them brought in. The
+R8 rows are faults of the sequencer and the overflow path found by the
+top-level tests of work conservation, by a review of the fixes of R8-1 to
+R8-3 that worked cases through the design (R8-4 to R8-7), and by the bounded
+work conservation check (R8-9 and R8-10).
+
+The fix named in each row is the one the design carries, apart from DR-5,
+whose fix R2-2 replaced, and R7-1 to R7-3, whose fixes R8-1 replaced. The
+last column names the test, proof or assertion that exercises the case, and
+what it showed when it was last run.
 
 Findings
 --------
@@ -420,12 +420,15 @@ Findings
        releases a spare token, so an entry of venue 4 stamped later is
        issued before venue 1's.
      - serious
-     - None yet. The specification says that the arrival rule gives the
-       credit when an entry becomes releasable, but not at its release. A
-       token would have to take its kind and pay when its entry becomes
-       releasable. Listed in the known issues of the README.
-     - Top-level ``held_leaf_order_2``, ``_4``, ``_6`` and ``_8`` in both
-       builds, which fail and are listed as known failures.
+     - The balance is capped at ``256 * (CREDIT_MAX + W)``, where W is the
+       venue's count of releasable entries, which its reserved queue
+       reports. A venue then keeps what it earns while its releases wait,
+       and one that keeps to the arrival rule with no more than
+       RESERVED_DEPTH entries waiting is conforming throughout.
+     - Top-level ``held_leaf_credit_kept`` and ``held_leaf_order_2``,
+       ``_4``, ``_6`` and ``_8`` in both builds, which all failed before
+       the fix, with the credit checker's ``a_balance_capped`` against the
+       new cap. Pass.
    * - R8-8
      - Venue 3 drains a full pool alone while it keeps sending with one
        arrival in eleven skipped. The overflow path (spill register, pool
@@ -460,20 +463,20 @@ Findings
        token loses the tie, its leaf FIFO fills and it holds its entry
        stamped 3 for a cycle. On releasing it the leaf floors at 3, because
        it cannot tell that no releasable entry follows, so venue 1's lone
-       head keyed 5 waits at the root while its entry is 6 cycles old. A
-       seed sweep found an idle slot with an 8-cycle-old entry under
-       ordinary traffic too (``isolation_switching`` at seed 217), reduced
-       to six records of four venues within their credit with egress never
-       held (``work_tie_burst_lone_head``). That case was not traced, and it
-       involves a tie and a venue sending three records in a row.
+       head keyed 5 waits at the root while its entry is 6 cycles old. Under
+       ordinary traffic the same floor climbs to the root and holds a lone
+       token of venue 12 for a cycle (``isolation_switching`` at seed 217,
+       reduced to six records of four venues within their credit in
+       ``work_tie_burst_lone_head``).
      - serious
-     - None yet. The reserved queue would have to report whether a second
-       releasable entry follows the one released, so that the leaf can
-       floor at the fresh time. Listed in the known issues of the README.
-     - Top-level ``work_tie_burst_lone_head`` and
-       ``isolation_switching_217`` in both builds, unit
-       ``unit_sequencer_held_right_floor`` and ``sequencer/seq_work``, which
-       fail and are listed as known failures.
+     - The leaf reads its reserved queue's count of releasable entries and
+       floors at the fresh time when the candidate it releases is the only
+       releasable one.
+     - Unit test ``unit_sequencer_held_right_floor`` and top-level
+       ``work_tie_burst_lone_head`` and ``isolation_switching_217`` in both
+       builds, which all failed before the fix, with ``a_work_conserving``
+       on. Pass. The result of ``sequencer/seq_work`` is in the README's
+       proof table.
 
 Feed handler
 ------------

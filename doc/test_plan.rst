@@ -383,15 +383,15 @@ Ordering and fairness
        bursts and floods, and under heavy load on shared symbols with held
        egress (Grant order)
      - ``isolation_switching_<seed>``, ``isolation_shared_held_<seed>``, at
-       seeds 1 to 3, each on both builds, and ``isolation_switching`` at
-       seed 217 in both builds, which fails (known issue)
+       seeds 1 to 3, each on both builds
      - ``cp_lone_head_pass``, ``cp_drop``, ``cp_egress_credit_stop``
    * - A lone left head beside an open right floor that it follows by one,
        and a lone head beside the floor of a leaf that has just released a
-       held candidate (Grant order, Latency and throughput)
+       held candidate with no releasable entry behind it (Grant order,
+       Latency and throughput)
      - unit ``open_right_floor`` and ``held_right_floor``, and
-       ``work_tie_burst_lone_head`` on both builds (the last two fail, known
-       issue)
+       ``work_tie_burst_lone_head`` and ``isolation_switching`` at seed 217,
+       each on both builds
      -
    * - Sweeps under full live load, commits of SHARE and CREDIT_MAX in
        mid-run, refused commits, HALT, egress held in phases, venues
@@ -415,10 +415,12 @@ Ordering and fairness
    * - Stamp order among every venue within the arrival rule of the Grant
        order section, while venue 1 (CREDIT_MAX 1, one record every 2, 4, 6
        or 8 cycles at the matching share) waits behind 0 to 16 older credit
-       tokens from each of two or four venues and its leaf FIFO fills
-       (Tokens and keys, Grant order)
-     - ``held_leaf_order_2``, ``held_leaf_order_4``, ``held_leaf_order_6``,
-       ``held_leaf_order_8``, each on both builds
+       tokens from each of two or four venues, and its balance keeps what it
+       earns above CREDIT_MAX while its leaf FIFO is full (Slots and credits,
+       Tokens and keys, Grant order)
+     - ``held_leaf_credit_kept``, ``held_leaf_order_2``,
+       ``held_leaf_order_4``, ``held_leaf_order_6``, ``held_leaf_order_8``,
+       each on both builds
      -
    * - Stamp order across forward jumps of the time input past 2^15, 2^31
        and 2^47 ns (Grant order)
