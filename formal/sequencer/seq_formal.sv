@@ -247,6 +247,7 @@ module seq_formal
         .refill_room(refill_room[v]),
         .release_take(queue_bus.release_take[v]),
         .unreleased(queue_bus.unreleased[v]),
+        .release_count(queue_bus.release_count[v]),
         .release_stamp(queue_bus.release_stamp[v]),
         .release_refilled(release_refilled[v]),
         .pop(popped[v]),
@@ -809,7 +810,8 @@ module seq_formal
     end
   end
 
-  // Pointers, candidate registers and stamps of each reserved queue
+  // Pointers, release count, candidate registers and stamps of each reserved
+  // queue
   always_comb begin
     logic [SLOT_W-1:0] index;
     logic [SLOT_W-1:0] after;
@@ -827,6 +829,7 @@ module seq_formal
           POINTER_W'(alloc_pointer[v] - pop_pointer[v]) < POINTER_W'(RESERVED);
       ok_pointers &= POINTER_W'(alloc_pointer[v] - landed_pointer[v]) == POINTER_W'(flight_valid[v]);
       ok_pointers &= through_pool[v] == slot_refilled[v];
+      ok_pointers &= 32'(queue_bus.release_count[v]) == 32'(unreleased_count[v]);
       ok_pointers &= 32'(spill_count[v]) <= OVERFLOW;
       if (queue_bus.unreleased[v]) begin
         index = release_pointer[v][SLOT_W-1:0];

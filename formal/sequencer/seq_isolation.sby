@@ -22,24 +22,18 @@
 # earliest. That is step 18 with one venue not conforming (B = 10) and step 24
 # with two (B = 16). The check runs in the step of the grant, so this depth
 # reaches the first case and not the second. make formal-seq-isolation-deep
-# runs a copy of this script at depth 25, which reaches both, outside CI. It
-# passed in 596 s on this RTL.
-#
-# The worst case itself was not reached. With venue 0 as the only flooding
-# venue, a search from reset for a wait of the bound minus one (9 other
-# grants with one venue not conforming) found none in steps 0 to 25. Two
-# attempts at an unbounded proof by k-induction failed. The first asserted
-# the count plus the tokens ahead of the watched one that the bound counts,
-# the second added every such token older than the watched one anywhere in
-# the credit tree. Both fail in the induction step on spare grants in slots
-# where the credit root is empty, for which these invariants give no budget.
+# runs a copy of this script at depth 25, which reaches both, outside CI.
+# Neither run shows that the bound is reached, and the bound is not proved
+# for longer traces.
 #
 # Time rises by one every cycle and is counted in 6 bits, which lasts to step
 # 32. Memories are mapped to registers before every register without a reset
 # is set to zero, so unwritten queue slots start at zero as well. The
 # invariants of the order proof are not asserted here. bmc3 runs with its
-# CaDiCaL solver. The check passed in 120 s of processor time (325 s of wall
-# time) while the machine ran about 35 other jobs on its 8 cores.
+# CaDiCaL solver. On this RTL the check passed in 58 s of processor time
+# (55 s of wall time) at a load average of about 8 on the machine's 8 cores,
+# and the copy at depth 25 in 421 s of processor time (487 s of wall time)
+# at a load average of about 18.
 
 [options]
 mode bmc

@@ -14,13 +14,13 @@
 # CI runs this script as a bounded check from reset, 20 cycles deep, with
 # every invariant below asserted as well. make formal-seq-order-proof runs a
 # copy of it by k-induction at depth 2, which proves the order for every
-# trace, outside CI, because it needs about 32 minutes of one core and CI
+# trace, outside CI, because it needs about 19 minutes of one core and CI
 # runs its proofs beside the tests.
 #
 # The induction step holds with the following invariants, each asserted in
-# every step. The least key an
-# unreleased entry can still get is its stamp, or the release time when its
-# venue is backlogged or the entry came through the pool.
+# every step. The least key an unreleased entry can still get is its stamp,
+# or the release time when its venue is backlogged or the entry came through
+# the pool.
 #
 #   a_watch                the watched token sits where it is followed, and
 #                          every token ahead of it on its path is no later
@@ -60,9 +60,9 @@
 #                          a leaf's spare count equals its spare tokens in the
 #                          tree
 #   a_time, a_pointers,    the delayed times and each venue's backlog, the
-#   a_candidate_registers, queue pointers and room flags, the candidate
-#   a_stamps               registers and the stamp order of the reserved
-#                          queues
+#   a_candidate_registers, queue pointers, release counts and room flags, the
+#   a_stamps               candidate registers and the stamp order of the
+#                          reserved queues
 #
 # The harness has 4 venues and reserved queues of 2 entries. Venues 0 and 2
 # may spill into an overflow path of two entries and refill from it. Any
@@ -73,9 +73,11 @@
 # tokens is in the credit tree and it releases no spare token. Time rises by
 # one every cycle and is counted in the full 64 bits. Memories are mapped to
 # registers, and registers without a reset start at zero, which only the base
-# case sees. The induction proof took 1,876 s of processor time (32 minutes)
-# while the machine ran 15 to 27 other jobs on its 8 cores. The bounded check
-# with bmc3 and its CaDiCaL solver passed in 408 s beside a few other jobs.
+# case sees. On this RTL the induction proof passed in 1,161 s of processor
+# time (1,233 s of wall time) while the machine's load average was 5 to 24
+# on its 8 cores, and the bounded check with bmc3 and its CaDiCaL solver
+# passed in 245 s of processor time (233 s of wall time) at a load average
+# of about 6.
 
 [options]
 mode bmc

@@ -13,24 +13,23 @@
 # grant of the refilled entry. Time rises by one every cycle and is counted in
 # 6 bits, which lasts to step 32.
 #
-# Bounded model check, 17 cycles from reset (steps 0 to 16), which keeps the
-# run within 15 minutes. The first entry is accepted in step 2 and can first
-# be granted in step 8. The order proof's invariants are not asserted here.
-# bmc3 runs with its CaDiCaL solver.
+# Bounded model check, 17 cycles from reset (steps 0 to 16). The first entry
+# is accepted in step 2 and can first be granted in step 8. Step s runs at
+# time s - 1. The order proof's invariants are not asserted here. bmc3 runs
+# with its CaDiCaL solver.
 #
-# On this RTL the check fails in step 12, after 69 s on a lightly loaded
-# machine. In that live slot both roots are empty while venue 1 stores an
-# entry accepted 6 cycles earlier. Venues 2 and 3 accept entries stamped 1,
-# and venue 3 two more stamped 2 and 3. Venue 3's token loses the tie to
-# venue 2's and its leaf FIFO fills, so it holds its entry stamped 3 for a
-# cycle. When the leaf releases that entry in step 8, it floors at 3, open,
-# because a leaf that has held a candidate cannot tell whether another
-# releasable entry follows, and none does. In step 11 venue 1's token keyed 5
-# stands alone at the left child of the root while venue 2's token keyed 6
-# climbs on the right. The root node decided in step 10 on that right floor
-# of 3, which a left key of 5 does not pass, so the token reaches the root in
-# step 13. An exact floor needs the reserved queue to report a second
-# releasable entry.
+# On this RTL the check fails in step 15, after 88 s of wall time (93 s of
+# processor time) while the machine's load average was about 6 on its 8
+# cores. At time 10 venue 2 releases its entry stamped 4 with three more,
+# stamped 5 to 7, releasable behind it, so its leaf floors at 4. At time 11
+# it has no credit and sends the entry stamped 5 to the spare tree, and its
+# token keyed 4 climbs, so node 3 floors at 4 for time 12. At time 12 that
+# token moves on to the root while venue 0's token keyed 6 is the lone head
+# of node 2, and the root holds it back for a cycle on the right floor of 4,
+# although the next token to arrive on the right is keyed 9. At time 14
+# the credit root is empty and the spare root, which holds venue 0's spare
+# token, is refused while venue 0's credit token waits, so the slot is idle
+# while venue 0 stores its entry stamped 6.
 
 [options]
 mode bmc
