@@ -39,6 +39,7 @@ module gz_ingress #(
   entry_t [NUM_VENUES-1:0] spill_entry;
   logic [NUM_VENUES-1:0] spill_grant;
   logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count;
+  logic [NUM_VENUES-1:0] pool_empty;
   logic [NUM_VENUES-1:0] overflow_busy;
   logic [NUM_VENUES-1:0] release_refilled;
   logic [NUM_VENUES-1:0] pop;
@@ -48,6 +49,7 @@ module gz_ingress #(
   logic land_valid;
   logic [VENUE_INDEX_W-1:0] land_venue;
   entry_t land_entry;
+  logic [NUM_VENUES-1:0] pool_landing;
   logic [NUM_VENUES-1:0] reserve;
   logic [NUM_VENUES-1:0] landing;
   entry_t [NUM_VENUES-1:0] landing_entry;
@@ -95,6 +97,7 @@ module gz_ingress #(
         .spill_entry(spill_entry[v]),
         .spill_grant(spill_grant[v]),
         .pool_count(pool_count[v]),
+        .pool_empty(pool_empty[v]),
         .overflow_busy(overflow_busy[v]),
         .pop(pop[v]),
         .accepted(events.accepted[v]),
@@ -108,10 +111,13 @@ module gz_ingress #(
 
     // Land a moved spill register like a refill
     // A move reserves its slot and lands in one cycle. It needs no refill
-    // in flight, so it never meets a refill or a landing of its venue.
+    // in flight, so it never meets a refill or a landing of its venue. The
+    // pool landing picks the data, which keeps the 192 loads of that select
+    // off spill_move and so off the spill request.
+    assign pool_landing[v] = land_valid && (land_venue == VENUE_INDEX_W'(v));
     assign reserve[v] = refill_grant[v] || spill_move[v];
-    assign landing[v] = (land_valid && (land_venue == VENUE_INDEX_W'(v))) || spill_move[v];
-    assign landing_entry[v] = spill_move[v] ? spill_entry[v] : land_entry;
+    assign landing[v] = pool_landing[v] || spill_move[v];
+    assign landing_entry[v] = pool_landing[v] ? land_entry : spill_entry[v];
 
     gz_ingress_reserved #(
         .RESERVED_DEPTH(RESERVED_DEPTH)
@@ -155,11 +161,14 @@ module gz_ingress #(
       .spill_entry(spill_entry),
       .spill_grant(spill_grant),
       .refill_room(refill_room),
+      .pop_valid(queue.pop_valid),
+      .pop_venue(queue.pop_venue),
       .refill_grant(refill_grant),
       .land_valid(land_valid),
       .land_venue(land_venue),
       .land_entry(land_entry),
-      .pool_count(pool_count)
+      .pool_count(pool_count),
+      .pool_empty(pool_empty)
   );
 
   // Register the popped head

@@ -7,8 +7,10 @@ module gz_ingress_arbiter #(
     input logic clk,
     input logic rst_n,
     input logic [WIDTH-1:0] request,
+    input logic ready,
+    output logic [WIDTH-1:0] pick,
+    output logic [INDEX_W-1:0] pick_index,
     output logic [WIDTH-1:0] grant,
-    output logic [INDEX_W-1:0] grant_index,
     output logic grant_valid
 );
 
@@ -17,39 +19,47 @@ module gz_ingress_arbiter #(
   logic [WIDTH-1:0] masked_grant;
   logic [WIDTH-1:0] plain_grant;
 
+  // Mark the bits that have a set bit below them
+  // The doubling steps give every bit an OR tree of log2(WIDTH) levels
+  // rather than a carry chain, because the spill grant heads paths through
+  // the pool and the lanes.
+  function automatic logic [WIDTH-1:0] any_below(logic [WIDTH-1:0] bits);
+    logic [WIDTH-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < WIDTH; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return below;
+  endfunction
+
   // Pick the lowest request, above the last grant first
-  // Each bit looks at every lower bit through its own OR tree rather than a
-  // carry chain, because the refill grant heads a path through the pool.
   assign masked_request = request & above_last;
+  assign masked_grant = masked_request & ~any_below(masked_request);
+  assign plain_grant = request & ~any_below(request);
 
+  assign pick = (masked_request != '0) ? masked_grant : plain_grant;
+
+  // Encode the pick
   always_comb begin
+    pick_index = '0;
     for (int i = 0; i < WIDTH; i++) begin
-      logic [WIDTH-1:0] lower;
-      lower = WIDTH'((64'd1 << i) - 64'd1);
-      masked_grant[i] = masked_request[i] && ((masked_request & lower) == '0);
-      plain_grant[i] = request[i] && ((request & lower) == '0);
+      pick_index |= pick[i] ? INDEX_W'(i) : '0;
     end
   end
 
-  assign grant = (masked_request != '0) ? masked_grant : plain_grant;
-  assign grant_valid = (request != '0);
-
-  // Encode the one-hot grant
-  always_comb begin
-    grant_index = '0;
-    for (int i = 0; i < WIDTH; i++) begin
-      grant_index |= grant[i] ? INDEX_W'(i) : '0;
-    end
-  end
+  // Grant the pick while ready
+  // The ready flag gates the pick last, so the request logic does not wait
+  // for it. A user that acts only on a grant can take the pick and its index
+  // instead, which come one gate earlier.
+  assign grant = pick & {WIDTH{ready}};
+  assign grant_valid = (request != '0) && ready;
 
   // Remember which requests sit above the winner
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       above_last <= '0;
     end else if (grant_valid) begin
-      for (int i = 0; i < WIDTH; i++) begin
-        above_last[i] <= ((grant & WIDTH'((64'd1 << i) - 64'd1)) != '0);
-      end
+      above_last <= any_below(grant);
     end
   end
 

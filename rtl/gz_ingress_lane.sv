@@ -29,6 +29,7 @@ module gz_ingress_lane #(
     output gz_pkg::entry_t spill_entry,
     input logic spill_grant,
     input logic [POOL_COUNT_W-1:0] pool_count,
+    input logic pool_empty,
     output logic overflow_busy,
 
     // Issue
@@ -74,6 +75,8 @@ module gz_ingress_lane #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Validation stage
+  logic [1:0][SEQ_W-1:0] expected_bank;
+  logic expected_side;
   logic [SEQ_W-1:0] expected;
   logic [SEQ_W-1:0] candidate;
   logic [HALF_W-1:0] candidate_low;
@@ -169,11 +172,23 @@ module gz_ingress_lane #(
   assign candidate = {candidate_carry ? candidate_high_up : candidate_high, candidate_low};
 
   // Fold the judged record into the expected number
+  // The candidate is written to the bank not in use every cycle, and a
+  // record that takes its number only flips the side. A load of the expected
+  // number itself would hang all 64 bits on takes_number, which then reaches
+  // the reserved queue late.
   always_ff @(posedge clk) begin
-    if (takes_number) begin
-      expected <= candidate;
+    expected_bank[!expected_side] <= candidate;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_side <= 1'b0;
+    end else if (takes_number) begin
+      expected_side <= !expected_side;
     end
   end
+
+  assign expected = expected_bank[expected_side];
 
   // Track the expected number and RESYNC requests
   // A request that arrives while an older one is consumed stays pending for
@@ -255,12 +270,12 @@ module gz_ingress_lane #(
     end
   end
 
-  assign spill_move = spill_valid && (pool_count == '0) && move_room;
+  assign spill_move = spill_valid && pool_empty && move_room;
 
   // Choose reserved queue, spill register or drop
   // The spill register can take a new entry in the cycle its old one leaves,
   // so a lone venue in the pool keeps one entry a cycle.
-  assign overflow_busy = spill_valid || (pool_count != '0);
+  assign overflow_busy = spill_valid || !pool_empty;
   assign spill_free = !spill_valid || spill_grant || spill_move;
   assign occupancy = OCCUPANCY_W'(pool_count) + OCCUPANCY_W'(spill_valid);
   assign under_limit = (occupancy < OCCUPANCY_W'(pool_limit));
@@ -298,8 +313,12 @@ module gz_ingress_lane #(
     end
   end
 
+  // Load the spill entry whenever the register is free
+  // The load enable is kept apart from to_spill, so its 192 loads stay off
+  // the path into the depth and event registers. An entry loaded without a
+  // spill is never read, because spill_valid stays low.
   always_ff @(posedge clk) begin
-    if (to_spill) begin
+    if (place_check && spill_free) begin
       spill_entry <= marked_entry;
     end
   end

@@ -43,7 +43,9 @@ module gz_ingress_reserved #(
   logic [POINTER_W-1:0] used_next;
   logic [POINTER_W-1:0] release_after;
   logic store;
-  gz_pkg::stamp_t store_stamp;
+  logic store_candidate;
+  logic write_candidate;
+  gz_pkg::stamp_t landed_stamp;
 
   // Check the depth is a power of two that the release count can hold
   if ((RESERVED_DEPTH & (RESERVED_DEPTH - 1)) != 0) begin : g_depth_check
@@ -60,11 +62,11 @@ module gz_ingress_reserved #(
 
   // Look ahead for the refill grant
   // A direct write never meets a venue with pool entries, so it is left out
-  // of the next cycle's refill room. The count before the pop never exceeds
-  // RESERVED_DEPTH, so the late pop only needs an OR. Both room flags are
-  // registered, which keeps the pointer arithmetic off the path into the
-  // refill arbiter.
-  assign refill_room = (refill_reserve ? room_for_two : room) || pop;
+  // of the next cycle's refill room. Both room flags are registered, which
+  // keeps the pointer arithmetic off the path into the refill arbiter. The
+  // room that a pop frees in this cycle is added by the pool, because the pop
+  // arrives too late to pass through here.
+  assign refill_room = refill_reserve ? room_for_two : room;
 
   // Advance the pointers
   // The room flags are registered from the next pointers, so they always equal
@@ -99,10 +101,11 @@ module gz_ingress_reserved #(
 
   // Land entries in arrival order
   // A direct write only happens with no refill in flight, so both kinds of
-  // store go to the landed pointer.
+  // store go to the landed pointer. The landing flag picks the data, because
+  // it comes from flops and the direct write is decided late.
   always_ff @(posedge clk) begin
     if (store) begin
-      slot[landed_pointer[SLOT_W-1:0]] <= write_valid ? write_entry : land_entry;
+      slot[landed_pointer[SLOT_W-1:0]] <= land_valid ? land_entry : write_entry;
     end
   end
 
@@ -111,47 +114,51 @@ module gz_ingress_reserved #(
     if (!rst_n) begin
       slot_refilled <= '0;
     end else if (store) begin
-      slot_refilled[landed_pointer[SLOT_W-1:0]] <= !write_valid;
+      slot_refilled[landed_pointer[SLOT_W-1:0]] <= land_valid;
     end
   end
 
   // Keep the release candidate's stamp in a register
   // The stamp feeds the sequencer's key compare, so it is loaded from the slot
   // the release pointer moves to, or from the entry stored in the same cycle.
-  assign release_after = release_pointer + 1'b1;
-  assign store_stamp   = write_valid ? write_entry.stamp : land_entry.stamp;
+  // The direct write is decided late, so it picks last.
+  assign release_after   = release_pointer + 1'b1;
+  assign store_candidate = release_take ? (landed_pointer == release_after) : !unreleased;
+  assign write_candidate = write_valid && store_candidate;
+
+  always_comb begin
+    if (land_valid && store_candidate) begin
+      landed_stamp = land_entry.stamp;
+    end else if (release_take) begin
+      landed_stamp = slot[release_after[SLOT_W-1:0]].stamp;
+    end else begin
+      landed_stamp = release_stamp;
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (release_take) begin
-      if (store && (landed_pointer == release_after)) begin
-        release_stamp <= store_stamp;
-      end else begin
-        release_stamp <= slot[release_after[SLOT_W-1:0]].stamp;
-      end
-    end else if (store && (landed_pointer == release_pointer)) begin
-      release_stamp <= store_stamp;
-    end
+    release_stamp <= write_candidate ? write_entry.stamp : landed_stamp;
   end
 
   // Keep the candidate's pool flag beside its stamp
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       candidate_refilled <= 1'b0;
+    end else if (write_candidate) begin
+      candidate_refilled <= 1'b0;
+    end else if (land_valid && store_candidate) begin
+      candidate_refilled <= 1'b1;
     end else if (release_take) begin
-      if (store && (landed_pointer == release_after)) begin
-        candidate_refilled <= !write_valid;
-      end else begin
-        candidate_refilled <= slot_refilled[release_after[SLOT_W-1:0]];
-      end
-    end else if (store && (landed_pointer == release_pointer)) begin
-      candidate_refilled <= !write_valid;
+      candidate_refilled <= slot_refilled[release_after[SLOT_W-1:0]];
     end
   end
 
   // Read the head and the candidate
-  // The pool flag is masked with no candidate, because it was loaded from a
-  // slot that may hold an entry already released.
-  assign unreleased = (landed_pointer != release_pointer);
+  // The candidate flag comes from the release count, which always equals
+  // landed_pointer - release_pointer, so the release pointer only drives the
+  // slot select. The pool flag is masked with no candidate, because it was
+  // loaded from a slot that may hold an entry already released.
+  assign unreleased = (release_count != '0);
   assign release_refilled = unreleased && candidate_refilled;
   assign head_entry = slot[pop_pointer[SLOT_W-1:0]];
 

@@ -17,13 +17,16 @@ module gz_pool #(
 
     // Reserved queue side
     input logic [NUM_VENUES-1:0] refill_room,
+    input logic pop_valid,
+    input logic [VENUE_INDEX_W-1:0] pop_venue,
     output logic [NUM_VENUES-1:0] refill_grant,
     output logic land_valid,
     output logic [VENUE_INDEX_W-1:0] land_venue,
     output gz_pkg::entry_t land_entry,
 
     // Entries held per venue, refills in flight included
-    output logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count
+    output logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count,
+    output logic [NUM_VENUES-1:0] pool_empty
 );
   import gz_pkg::entry_t;
   import gz_pkg::ENTRY_W;
@@ -40,6 +43,7 @@ module gz_pool #(
   logic [POOL_INDEX_W-1:0] free_tail;
   logic [POOL_COUNT_W-1:0] free_count;
   logic [POOL_COUNT_W-1:0] free_count_next;
+  logic free_list_empty_next;
   logic free_pending_valid;
   logic [POOL_INDEX_W-1:0] free_pending_index;
   logic free_list_empty;
@@ -57,21 +61,36 @@ module gz_pool #(
   logic [NUM_VENUES-1:0][POOL_INDEX_W-1:0] list_tail;
   logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count;
   logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count_next;
+  logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count_next;
+  logic [NUM_VENUES-1:0] pool_landing;
   logic [NUM_VENUES-1:0] listed;
   logic [NUM_VENUES-1:0] listed_next;
   logic [NUM_VENUES-1:0] single;
+  logic [NUM_VENUES-1:0] single_next;
 
   // Spill write
   logic alloc_ready;
   logic [POOL_INDEX_W-1:0] alloc_index;
   logic spill_go;
+  logic [NUM_VENUES-1:0] spill_pick;
   logic [VENUE_INDEX_W-1:0] spill_venue;
   entry_t spill_data;
 
   // Refill read
-  logic [NUM_VENUES-1:0] refill_request;
+  localparam int POP_CASES = 2;
+  logic [NUM_VENUES-1:0] kept_listed;
+  logic [NUM_VENUES-1:0] spill_appended;
+  logic [NUM_VENUES-1:0] above_spill;
+  logic [NUM_VENUES-1:0] pop_decoded;
+  logic [NUM_VENUES-1:0] refill_above_last;
+  logic [POP_CASES-1:0][NUM_VENUES-1:0] case_room;
+  logic [POP_CASES-1:0][NUM_VENUES-1:0] case_grant;
+  logic [POP_CASES-1:0][NUM_VENUES-1:0] case_above;
+  logic [POP_CASES-1:0][POOL_INDEX_W-1:0] case_index;
+  logic [POP_CASES-1:0] case_go;
+  logic [POP_CASES-1:0] case_spill;
+  logic [POP_CASES-1:0] case_chase;
   logic [NUM_VENUES-1:0] grant_ahead;
-  logic [VENUE_INDEX_W-1:0] venue_ahead;
   logic go_ahead;
   logic [POOL_INDEX_W-1:0] index_ahead;
   logic refill_go;
@@ -93,6 +112,59 @@ module gz_pool #(
   logic forward_valid;
   entry_t forward_entry;
 
+  // Mark the bits that have a set bit below them
+  // The doubling steps give every bit an OR tree of log2(NUM_VENUES) levels.
+  function automatic logic [NUM_VENUES-1:0] any_below(logic [NUM_VENUES-1:0] bits);
+    logic [NUM_VENUES-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < NUM_VENUES; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return below;
+  endfunction
+
+  // Mark the venues that would win a round-robin grant if they asked
+  // The lowest request above the last grant wins, otherwise the lowest
+  // request, as in the spill arbiter.
+  function automatic logic [NUM_VENUES-1:0] round_robin_lead(logic [NUM_VENUES-1:0] request,
+                                                             logic [NUM_VENUES-1:0] above_last);
+    logic [NUM_VENUES-1:0] masked;
+    logic [NUM_VENUES-1:0] masked_below;
+    logic [NUM_VENUES-1:0] request_below;
+    masked = request & above_last;
+    masked_below = any_below(masked);
+    request_below = any_below(request);
+    return (above_last & ~masked_below) | (~above_last & ~request_below & {NUM_VENUES{masked == '0}});
+  endfunction
+
+  // Step a count up or down by one
+  // The step arrives late, so it only selects among neighbours of the
+  // registered count.
+  function automatic logic [POOL_COUNT_W-1:0] stepped(logic [POOL_COUNT_W-1:0] count, logic up,
+                                                      logic down);
+    if (up && !down) begin
+      return count + 1'b1;
+    end
+    if (down && !up) begin
+      return count - 1'b1;
+    end
+    return count;
+  endfunction
+
+  // Compare a count after one step with a constant
+  // The step arrives late, so it only selects among compares of the
+  // registered count.
+  function automatic logic stepped_equals(logic [POOL_COUNT_W-1:0] count, logic up, logic down,
+                                          logic [POOL_COUNT_W-1:0] target);
+    if (up && !down) begin
+      return count == target - 1'b1;
+    end
+    if (down && !up) begin
+      return count == target + 1'b1;
+    end
+    return count == target;
+  endfunction
+
   // Check the depth is a power of two
   if ((POOL_DEPTH & (POOL_DEPTH - 1)) != 0) begin : g_depth_check
     $error("POOL_DEPTH must be a power of two");
@@ -106,10 +178,10 @@ module gz_pool #(
   // Pick the entry for a spill write
   // The empty flag is registered beside free_count, and the head word of the
   // free list is kept in a register, because alloc_index fans out to every
-  // word of the link array.
+  // word of the link array. alloc_ready, which gates every spill request, is
+  // registered too and always equals !free_list_empty || free_pending_valid.
   // An entry freed by a refill reaches the free list one cycle after its
   // data read, so a spill handed that entry never writes the word being read.
-  assign alloc_ready = !free_list_empty || free_pending_valid;
   assign alloc_index = free_list_empty ? free_pending_index : free_first;
 
   // Grant one spill write
@@ -118,43 +190,27 @@ module gz_pool #(
   ) u_spill_arbiter (
       .clk(clk),
       .rst_n(rst_n),
-      .request(spill_valid & {NUM_VENUES{alloc_ready}}),
+      .request(spill_valid),
+      .ready(alloc_ready),
+      .pick(spill_pick),
+      .pick_index(spill_venue),
       .grant(spill_grant),
-      .grant_index(spill_venue),
       .grant_valid(spill_go)
   );
 
+  // Read the spill data by the pick, which is one gate ahead of the grant
+  // and is only written on a grant.
   assign spill_data = spill_entry[spill_venue];
 
   // Grant the next cycle's refill read
   // The refill is granted one cycle ahead from the next list counts and room,
   // and the grant and read index are registered. The pointer chase through
   // the link array then starts from a flop instead of the arbiter.
-  assign refill_request = listed_next & refill_room;
-
-  gz_ingress_arbiter #(
-      .WIDTH(NUM_VENUES)
-  ) u_refill_arbiter (
-      .clk(clk),
-      .rst_n(rst_n),
-      .request(refill_request),
-      .grant(grant_ahead),
-      .grant_index(venue_ahead),
-      .grant_valid(go_ahead)
-  );
-
-  // Select the next head of the granted list
-  always_comb begin
-    index_ahead = '0;
-    for (int v = 0; v < NUM_VENUES; v++) begin
-      index_ahead |= grant_ahead[v] ? list_head[v] : '0;
-    end
-    if ((grant_ahead & refill_grant) != '0) begin
-      index_ahead = next_head;
-    end else if ((grant_ahead & spill_grant & ~listed) != '0) begin
-      index_ahead = alloc_index;
-    end
-  end
+  // The grant is worked out for both outcomes of this cycle's pop, and
+  // pop_valid, which arrives late from the grant stage, only picks one.
+  assign grant_ahead = case_grant[pop_valid];
+  assign go_ahead = case_go[pop_valid];
+  assign index_ahead = case_chase[pop_valid] ? link_read_data : case_index[pop_valid];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -166,8 +222,24 @@ module gz_pool #(
     end
   end
 
+  // Remember which venues sit above the refill grant
   always_ff @(posedge clk) begin
-    refill_venue <= venue_ahead;
+    if (!rst_n) begin
+      refill_above_last <= '0;
+    end else if (go_ahead) begin
+      refill_above_last <= case_above[pop_valid];
+    end
+  end
+
+  // Encode the refill venue from the registered grant
+  always_comb begin
+    refill_venue = '0;
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      refill_venue |= refill_grant[v] ? VENUE_INDEX_W'(v) : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     refill_index <= index_ahead;
     for (int group = 0; group < LINK_GROUPS; group++) begin
       link_index[group] <= index_ahead;
@@ -193,10 +265,20 @@ module gz_pool #(
   // Chase the link of the refilled entry
   // A one-entry list appended in the same cycle takes its new head from the
   // spill write, because the link word is written at the end of this cycle.
-  assign link_write = |(spill_grant & listed);
-  assign link_write_index = list_tail[spill_venue];
+  assign link_write  = |(spill_grant & listed);
   assign link_bypass = |(spill_grant & refill_grant & single);
-  assign next_head = link_bypass ? alloc_index : link_read_data;
+  assign next_head   = link_bypass ? alloc_index : link_read_data;
+
+  // Select the appended tail by the one-hot pick
+  // The encoded spill venue also selects the spill data, 192 loads that
+  // would otherwise sit between the arbiter and the link word decode. The
+  // index only counts with link_write, which takes the grant.
+  always_comb begin
+    link_write_index = '0;
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      link_write_index |= spill_pick[v] ? list_tail[v] : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (link_write) begin
@@ -220,38 +302,104 @@ module gz_pool #(
 
   // Count listed and held entries
   // The listed and single flags mirror list_count so that the refill request
-  // and the link bypass need no count compare after the arbiters.
+  // and the link bypass need no count compare after the arbiters. The empty
+  // flags mirror pool_count, so the lanes' spill requests start from flops.
+  // kept_listed is registered too and always equals
+  // listed & ~(refill_grant & single), the lists that stay listed whatever
+  // this cycle's spill, because the refill pick starts from it.
   always_comb begin
     for (int v = 0; v < NUM_VENUES; v++) begin
-      list_count_next[v] = list_count[v] + POOL_COUNT_W'(spill_grant[v])
-          - POOL_COUNT_W'(refill_grant[v]);
+      list_count_next[v] = stepped(list_count[v], spill_grant[v], refill_grant[v]);
+      pool_landing[v] = land_valid && (land_venue == VENUE_INDEX_W'(v));
+      pool_count_next[v] = stepped(pool_count[v], spill_grant[v], pool_landing[v]);
     end
   end
 
   assign listed_next = spill_grant | (listed & ~(refill_grant & single));
+
+  always_comb begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      single_next[v] =
+          stepped_equals(list_count[v], spill_grant[v], refill_grant[v], POOL_COUNT_W'(1));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       list_count <= '0;
       listed <= '0;
       single <= '0;
+      kept_listed <= '0;
       pool_count <= '0;
+      pool_empty <= '1;
     end else begin
       for (int v = 0; v < NUM_VENUES; v++) begin
         list_count[v] <= list_count_next[v];
         listed[v] <= listed_next[v];
-        single[v] <= (list_count_next[v] == POOL_COUNT_W'(1));
-        pool_count[v] <= pool_count[v] + POOL_COUNT_W'(spill_grant[v])
-            - POOL_COUNT_W'(land_valid && (land_venue == VENUE_INDEX_W'(v)));
+        single[v] <= single_next[v];
+        kept_listed[v] <= listed_next[v] && !(grant_ahead[v] && single_next[v]);
+        pool_count[v] <= pool_count_next[v];
+        pool_empty[v] <= stepped_equals(pool_count[v], spill_grant[v], pool_landing[v], '0);
       end
     end
+  end
+
+  // Pick the refill for both outcomes of the pop
+  // A pop frees a reserved slot for a refill granted in the same cycle, and
+  // the reserved count before the pop never exceeds RESERVED_DEPTH, so the
+  // pop only adds room. A venue whose list holds nothing but this cycle's
+  // spill write joins each case last, because its spill grant comes from the
+  // other arbiter. It wins where one arbiter over every request would grant
+  // it.
+  assign spill_appended = spill_pick & ~kept_listed & {NUM_VENUES{alloc_ready}};
+  assign above_spill = any_below(spill_pick);
+
+  always_comb begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      pop_decoded[v] = (pop_venue == VENUE_INDEX_W'(v));
+    end
+  end
+
+  assign case_room[0] = refill_room;
+  assign case_room[1] = refill_room | pop_decoded;
+
+  for (genvar pop_case = 0; pop_case < POP_CASES; pop_case++) begin : g_pop_case
+    logic [  NUM_VENUES-1:0] request;
+    logic [  NUM_VENUES-1:0] lead;
+    logic [  NUM_VENUES-1:0] listed_grant;
+    logic [  NUM_VENUES-1:0] appended;
+    logic [POOL_INDEX_W-1:0] head_index;
+
+    assign request = kept_listed & case_room[pop_case];
+    assign lead = round_robin_lead(request, refill_above_last);
+    assign listed_grant = request & lead;
+    assign appended = spill_appended & case_room[pop_case];
+
+    // Let the appended venue win where it leads
+    assign case_spill[pop_case] = (appended & lead) != '0;
+    assign case_go[pop_case] = (request != '0) || (appended != '0);
+    assign case_grant[pop_case] = case_spill[pop_case] ? spill_pick : listed_grant;
+    assign case_above[pop_case] = case_spill[pop_case] ? above_spill : any_below(listed_grant);
+
+    // Select the next head of the granted list
+    // The venue being refilled takes the link word that follows its head.
+    always_comb begin
+      head_index = '0;
+      for (int v = 0; v < NUM_VENUES; v++) begin
+        head_index |= listed_grant[v] ? list_head[v] : '0;
+      end
+    end
+
+    assign case_chase[pop_case] = !case_spill[pop_case] && ((listed_grant & refill_grant) != '0);
+    assign case_index[pop_case] = case_spill[pop_case] ? alloc_index : head_index;
   end
 
   // Recycle refilled entries
   assign free_pop = spill_go && !free_list_empty;
   assign free_bypass = spill_go && free_list_empty;
   assign free_push = free_pending_valid && !free_bypass;
-  assign free_count_next = free_count + POOL_COUNT_W'(free_push) - POOL_COUNT_W'(free_pop);
+  assign free_count_next = stepped(free_count, free_push, free_pop);
+  assign free_list_empty_next = stepped_equals(free_count, free_push, free_pop, '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -276,14 +424,16 @@ module gz_pool #(
       free_count <= POOL_COUNT_W'(POOL_DEPTH);
       free_list_empty <= 1'b0;
       free_list_single <= POOL_DEPTH == 1;
+      alloc_ready <= 1'b1;
     end else begin
       if (free_push) begin
         free_list[free_tail] <= free_pending_index;
         free_tail <= free_tail + 1'b1;
       end
       free_count <= free_count_next;
-      free_list_empty <= (free_count_next == '0);
-      free_list_single <= (free_count_next == POOL_COUNT_W'(1));
+      free_list_empty <= free_list_empty_next;
+      free_list_single <= stepped_equals(free_count, free_push, free_pop, POOL_COUNT_W'(1));
+      alloc_ready <= !free_list_empty_next || refill_go;
     end
   end
 
@@ -332,8 +482,7 @@ module gz_pool #(
   // landing port is never asked for twice. It shortens the overflow path of a
   // venue that lives in the pool at each of its arrival gaps.
   assign ram_land_next = refill_go && !forward_valid;
-  assign forward_next = go_ahead && !ram_land_next
-      && ((grant_ahead & spill_grant & (~listed | (refill_grant & single))) != '0);
+  assign forward_next  = !ram_land_next && case_spill[pop_valid];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -37,6 +37,7 @@ module gz_ingress_chk #(
     input logic [NUM_VENUES-1:0] spill_move,
     input logic alloc_ready,
     input logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count,
+    input logic [NUM_VENUES-1:0] pool_empty,
     input logic [NUM_VENUES-1:0] refill_grant,
     input logic land_valid,
     input logic [VENUE_INDEX_W-1:0] land_venue,
@@ -63,6 +64,7 @@ module gz_ingress_chk #(
     input logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] list_count,
     input logic [NUM_VENUES-1:0] listed,
     input logic [NUM_VENUES-1:0] single,
+    input logic [NUM_VENUES-1:0] kept_listed,
 
     // Pool entry movements
     input logic [VENUE_INDEX_W-1:0] spill_venue,
@@ -266,6 +268,14 @@ module gz_ingress_chk #(
     $error("free list empty flag disagrees with free_count %0d", free_count);
   end
 
+  a_alloc_ready_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_ready == (!free_list_empty || free_pending_valid))
+  else begin
+    failures++;
+    $error("spill write ready flag disagrees with the free list and the pending entry");
+  end
+
   for (genvar v = 0; v < NUM_VENUES; v++) begin : g_venue
     // Reserved queue bounds
     a_reserved_bound :
@@ -293,17 +303,20 @@ module gz_ingress_chk #(
 
     a_refill_room_ahead :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) && (list_count[v] != '0) |-> (room[v] == $past(refill_room[v])))
+        $past(rst_n) && (list_count[v] != '0) |-> (room[v] == $past(
+        refill_room[v] || (pop_valid && (pop_venue == VENUE_INDEX_W'(v)))
+    )))
     else begin
       failures++;
       $error("venue %0d refill grant used a room flag that differs from the reserved count", v);
     end
 
     a_one_store :
-    assert property (@(posedge clk) disable iff (!rst_n) !(write_valid[v] && refill_grant[v]))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(write_valid[v] && (refill_grant[v] || landing[v])))
     else begin
       failures++;
-      $error("venue %0d direct write and refill in one cycle", v);
+      $error("venue %0d direct write beside a refill or a landing in one cycle", v);
     end
 
     // Overflow path ordering
@@ -351,12 +364,27 @@ module gz_ingress_chk #(
       $error("venue %0d listed more pool entries than it holds", v);
     end
 
+    a_empty_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) pool_empty[v] == (pool_count[v] == '0))
+    else begin
+      failures++;
+      $error("venue %0d empty flag disagrees with its pool count %0d", v, pool_count[v]);
+    end
+
     a_listed_registered :
     assert property (@(posedge clk) disable iff (!rst_n)
         (listed[v] == (list_count[v] != '0)) && (single[v] == (list_count[v] == POOL_COUNT_W'(1))))
     else begin
       failures++;
       $error("venue %0d list flags disagree with its list count %0d", v, list_count[v]);
+    end
+
+    a_kept_registered :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kept_listed[v] == (listed[v] && !(refill_grant[v] && single[v])))
+    else begin
+      failures++;
+      $error("venue %0d kept flag disagrees with its list and refill flags", v);
     end
 
     a_one_landing :
@@ -560,6 +588,7 @@ bind gz_ingress gz_ingress_chk #(
     .spill_move(spill_move),
     .alloc_ready(u_pool.alloc_ready),
     .pool_count(pool_count),
+    .pool_empty(pool_empty),
     .refill_grant(refill_grant),
     .land_valid(land_valid),
     .land_venue(land_venue),
@@ -584,6 +613,7 @@ bind gz_ingress gz_ingress_chk #(
     .list_count(u_pool.list_count),
     .listed(u_pool.listed),
     .single(u_pool.single),
+    .kept_listed(u_pool.kept_listed),
     .spill_venue(u_pool.spill_venue),
     .spill_data(u_pool.spill_data),
     .refill_venue(u_pool.refill_venue),

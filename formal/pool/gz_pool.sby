@@ -2,14 +2,15 @@
 # free list, one venue list and the pending register (a refill in flight is
 # its list's head in its read cycle and pending in the next), each venue's
 # entries land in spill order with none lost or repeated, no refill read
-# meets a write to its word, and a spill waits fewer than 4 cycles while an
-# entry is free.
+# meets a write to its word, a spill waits fewer than 4 cycles while an
+# entry is free, and the refill grant, read index and forwarding equal those
+# of one round-robin arbiter over every request, the pop's room included.
 # Unbounded: k-induction at depth 1, with the step's invariants written as
 # assertions in the harness (a map of every entry's place and rank and a
 # shadow of each venue list in order).
-# Spill and refill requests are free, since the pool serves any pattern of
-# them. Spilled entries carry only their venue and a per-venue count, because
-# the pool never looks at entry data.
+# Spill and refill requests and pops are free, since the pool serves any
+# pattern of them. Spilled entries carry only their venue and a per-venue
+# count, because the pool never looks at entry data.
 [options]
 mode prove
 depth 1

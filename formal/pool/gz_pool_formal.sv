@@ -10,7 +10,9 @@ module gz_pool_formal #(
     input logic clk,
     input logic rst_n,
     input logic [NUM_VENUES-1:0] spill_valid,
-    input logic [NUM_VENUES-1:0] refill_room
+    input logic [NUM_VENUES-1:0] refill_room,
+    input logic pop_valid,
+    input logic [VENUE_INDEX_W-1:0] pop_venue
 );
 
   import gz_pkg::entry_t;
@@ -34,6 +36,7 @@ module gz_pool_formal #(
   logic [VENUE_INDEX_W-1:0] land_venue;
   entry_t land_entry;
   logic [NUM_VENUES-1:0][POOL_COUNT_W-1:0] pool_count;
+  logic [NUM_VENUES-1:0] pool_empty;
 
   // Start in reset
   logic started = 1'b0;
@@ -86,11 +89,14 @@ module gz_pool_formal #(
       .spill_entry(spill_entry),
       .spill_grant(spill_grant),
       .refill_room(refill_room),
+      .pop_valid(pop_valid),
+      .pop_venue(pop_venue),
       .refill_grant(refill_grant),
       .land_valid(land_valid),
       .land_venue(land_venue),
       .land_entry(land_entry),
-      .pool_count(pool_count)
+      .pool_count(pool_count),
+      .pool_empty(pool_empty)
   );
 
   // Name the free list head
@@ -216,6 +222,7 @@ module gz_pool_formal #(
       assert (dut.free_tail == POOL_INDEX_W'(free_head + dut.free_count));
       assert (dut.free_list_empty == (dut.free_count == '0));
       assert (dut.free_list_single == (dut.free_count == POOL_COUNT_W'(1)));
+      assert (dut.alloc_ready == (!dut.free_list_empty || dut.free_pending_valid));
       if (!dut.free_list_empty) assert (dut.free_first == dut.free_list[free_head]);
       assert (land_valid == (dut.land_pipe_valid[0] || dut.forward_valid));
       assert (!(dut.land_pipe_valid[0] && dut.forward_valid));
@@ -230,7 +237,9 @@ module gz_pool_formal #(
         assert (dut.list_count[v] <= POOL_COUNT_W'(POOL_DEPTH));
         assert (dut.listed[v] == (dut.list_count[v] != '0));
         assert (dut.single[v] == (dut.list_count[v] == POOL_COUNT_W'(1)));
+        assert (dut.kept_listed[v] == (dut.listed[v] && !(refill_grant[v] && dut.single[v])));
         assert (pool_count[v] == dut.list_count[v] + POOL_COUNT_W'(ram_landing[v]));
+        assert (pool_empty[v] == (pool_count[v] == '0));
         if (dut.listed[v]) begin
           assert (dut.list_head[v] == queue[v][0]);
           assert (dut.list_tail[v] == queue[v][POOL_INDEX_W'(dut.list_count[v] - 1'b1)]);
@@ -280,6 +289,68 @@ module gz_pool_formal #(
       assert (!(dut.link_write && dut.refill_go && (dut.link_write_index == dut.refill_index))
           || dut.link_bypass);
       assert (!(dut.free_push && (dut.free_tail == free_head) && !dut.free_list_empty));
+    end
+  end
+
+  // Grant refills as one round-robin arbiter over every request would
+  // The pool works the grant out for both outcomes of the pop and adds the
+  // venue whose list holds only this cycle's spill last. The reference below
+  // takes the whole request at once and searches it from the venue after the
+  // last grant, and the read index follows the list heads as the pool defines
+  // them.
+  logic [NUM_VENUES-1:0] refill_above_last;
+  logic [NUM_VENUES-1:0] popped;
+  logic [NUM_VENUES-1:0] refill_request;
+  logic [NUM_VENUES-1:0] refill_pick;
+  logic [VENUE_INDEX_W-1:0] refill_pick_venue;
+  logic [WAIT_W-1:0] refill_last;
+  logic [POOL_INDEX_W-1:0] refill_pick_index;
+  logic refill_pick_forwarded;
+
+  assign refill_above_last = dut.refill_above_last;
+
+  always_comb begin
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      popped[v] = pop_valid && (pop_venue == VENUE_INDEX_W'(v));
+    end
+    refill_request = dut.listed_next & (refill_room | popped);
+    refill_last = WAIT_W'(NUM_VENUES - 1);
+    for (int v = 0; v < NUM_VENUES; v++) begin
+      refill_last -= WAIT_W'(refill_above_last[v]);
+    end
+    refill_pick = '0;
+    refill_pick_venue = '0;
+    for (int step = NUM_VENUES; step > 0; step--) begin
+      int venue;
+      venue = (int'(refill_last) + step) % NUM_VENUES;
+      if (refill_request[venue]) begin
+        refill_pick = NUM_VENUES'(1) << venue;
+        refill_pick_venue = VENUE_INDEX_W'(venue);
+      end
+    end
+    refill_pick_index = dut.list_head[refill_pick_venue];
+    refill_pick_forwarded = 1'b0;
+    if ((refill_pick & refill_grant) != '0) begin
+      refill_pick_index = dut.next_head;
+      refill_pick_forwarded = (refill_pick & spill_grant & dut.single) != '0;
+    end else if ((refill_pick & spill_grant & ~dut.listed) != '0) begin
+      refill_pick_index = dut.alloc_index;
+      refill_pick_forwarded = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (!refill_above_last[0]);
+      for (int v = 1; v < NUM_VENUES; v++) begin
+        if (refill_above_last[v-1]) assert (refill_above_last[v]);
+      end
+      assert (dut.go_ahead == (refill_request != '0));
+      assert (dut.grant_ahead == refill_pick);
+      if (refill_request != '0) begin
+        assert (dut.index_ahead == refill_pick_index);
+        assert (dut.forward_next == (refill_pick_forwarded && !dut.ram_land_next));
+      end
     end
   end
 
@@ -334,7 +405,8 @@ module gz_pool_formal #(
   end
 
   // Reach a full venue list, a refill meeting a spill on a one-entry list,
-  // a spill that takes the pending entry and a full pool draining
+  // a spill that takes the pending entry, a full pool draining, a pop that
+  // changes the refill grant and a spill write refilled on a pop's room
   logic drained;
 
   always_ff @(posedge clk) begin
@@ -353,6 +425,8 @@ module gz_pool_formal #(
       cover (dut.free_pop && dut.free_push && dut.free_list_single);
       cover (dut.forward_valid && (dut.list_count[dut.refill_venue] == POOL_COUNT_W'(1)));
       cover (drained && (dut.free_count == POOL_COUNT_W'(POOL_DEPTH)));
+      cover (pop_valid && dut.go_ahead && (dut.case_grant[1] != dut.case_grant[0]));
+      cover (pop_valid && dut.case_spill[1] && !dut.case_spill[0]);
     end
   end
 

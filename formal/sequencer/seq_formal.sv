@@ -263,7 +263,7 @@ module seq_formal
       end else begin
         spill_count[v] <= spill_count[v] + 2'(spill[v]) - 2'(refill_reserve[v]);
         flight_valid[v] <= refill_reserve[v];
-        refill_room_q[v] <= refill_room[v];
+        refill_room_q[v] <= refill_room[v] || popped[v];
       end
     end
 

@@ -98,6 +98,7 @@ module tb_gz_ingress;
   int count_popped[NUM_VENUES];
   int count_link_bypass;
   int count_free_bypass;
+  int count_pop_room;
   int count_spill_wait;
   int count_pooled_released;
   int count_pooled_released_late;
@@ -337,6 +338,7 @@ module tb_gz_ingress;
   task automatic observe();
     count_link_bypass += int'(dut.u_pool.link_bypass);
     count_free_bypass += int'(dut.u_pool.free_bypass);
+    count_pop_room += int'(queue_bus.pop_valid && dut.u_pool.go_ahead && !dut.u_pool.case_go[0]);
     count_spill_wait += int'((dut.spill_valid & ~dut.spill_grant) != '0);
 
     if (venue_tready !== {NUM_VENUES{rst_n && state_bus.init_done}}) begin
@@ -548,6 +550,7 @@ module tb_gz_ingress;
     end
     count_link_bypass = 0;
     count_free_bypass = 0;
+    count_pop_room = 0;
     count_spill_wait = 0;
     venue_tvalid = '0;
     release_rate = 0;
@@ -1135,6 +1138,10 @@ module tb_gz_ingress;
     run(WINDOW);
     $display("  venue 0 popped %0d times in %0d cycles from the pool", count_popped[0] - popped_before,
              WINDOW);
+    $display("  refill granted on the room of a pop %0d times", count_pop_room);
+    if (count_pop_room == 0) begin
+      fail("no refill was granted on the room of a pop");
+    end
     if (count_popped[0] - popped_before < WINDOW - 2) begin
       fail($sformatf("venue 0 popped %0d times in %0d cycles, expected one a cycle",
                      count_popped[0] - popped_before, WINDOW));
