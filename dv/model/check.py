@@ -445,6 +445,10 @@ class Shadow:
       its earliest release with every earlier token paid as late as it can
       be, because a later payment always leaves a lower balance. Credit is
       earned only in steady cycles, at the lowest share that can be active.
+      The cap grows by 256 for each releasable entry, so a token is also
+      certainly a credit token when the balance less 256 for each releasable
+      entry, charged as each entry becomes releasable, shows it (see
+      waiting_bound). Either bound is enough.
     * Nothing is certain for a venue whose drops are unknown or which has a
       stored entry without a beat, unless the case claims it conforming.
     """
@@ -627,8 +631,65 @@ class Shadow:
                     balance = min(256 * cap[mark], balance + gain[mark] - 256 * paid[mark])
                     cycle = mark + 1
             bounds.credit.append(balance >= 256)
-            bounds.spare_count.append(bounds.spare_count[-1] + (balance < 256))
+
+        # Take the token as a credit token when either bound shows it
+        waiting = self.waiting_bound(bounds, cap, gain, reset_balance)
+        for k in range(len(stored)):
+            bounds.credit[k] = bounds.credit[k] or waiting[k]
+            bounds.spare_count.append(bounds.spare_count[-1] + (not bounds.credit[k]))
         return bounds
+
+    def waiting_bound(self, bounds, cap, gain, reset_balance):
+        """Return, for each stored entry, whether its token is certainly a credit token.
+
+        Take E as the balance less 256 for every releasable entry. A release
+        leaves E unchanged, so E gains the share under a cap of at least
+        256 * CREDIT_MAX and loses 256 when an entry becomes releasable. Each
+        entry is charged at the latest cycle it can become releasable: its
+        accept plus RELEASE_DELAY when it went straight to its reserved queue,
+        otherwise the cycle before its beat. With C(y) the entries charged by
+        cycle y, the balance at the release y of the k-th token is at least
+        E(y) + 256 * (C(y) - k), so the token is a credit token when that holds
+        256 for every y from its earliest release to the cycle before its beat.
+        A commit is taken to cap the balance at the new CREDIT_MAX plus the
+        releasable entries, as in every other cycle.
+        """
+        accept, beat = bounds.accept, bounds.beat
+        count = len(accept)
+        charged = [min(accept[k] + RELEASE_DELAY if bounds.sure[k] else beat[k] - 1, self.last + 1)
+                   for k in range(count)]
+
+        # Step E and the charge count through every cycle
+        charges = [0] * (self.last + 2)
+        for cycle in charged:
+            charges[cycle] += 1
+        level = reset_balance - 256 * charges[0]
+        total = charges[0]
+        floor = [level + 256 * total]
+        for cycle in range(self.last + 1):
+            level = min(256 * cap[cycle], level + gain[cycle]) - 256 * charges[cycle + 1]
+            total += charges[cycle + 1]
+            floor.append(level + 256 * total)
+
+        # Take the lowest value over each token's release window
+        result = []
+        window = []
+        head = 0
+        reach = -1
+        for k in range(count):
+            first, last = bounds.earliest[k], min(beat[k] - 1, self.last + 1)
+            if last < first:
+                result.append(False)
+                continue
+            while reach < last:
+                reach += 1
+                while len(window) > head and floor[window[-1]] >= floor[reach]:
+                    window.pop()
+                window.append(reach)
+            while window[head] < first:
+                head += 1
+            result.append(floor[window[head]] >= 256 * (k + 1))
+        return result
 
     def doubt(self, venue, first, last, through=None):
         """Return why the venue may not conform in some cycle of [first, last], or None.

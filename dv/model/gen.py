@@ -1885,11 +1885,11 @@ HELD_QUAD_PLAN = [((2, 3, 8, 9), count) for count in (4, 8, 12, 16)]
 
 
 def within_arrival_rule(cycles, share, credit_max):
-    """True when every window of n cycles holds at most CREDIT_MAX + n * SHARE / 256 arrivals."""
+    """True when every window of n cycles holds at most CREDIT_MAX + (n - 1) * SHARE / 256 arrivals."""
     cycles = sorted(cycles)
     for first in range(len(cycles)):
         for last in range(first, len(cycles)):
-            span = cycles[last] - cycles[first] + 1
+            span = cycles[last] - cycles[first]
             if 256 * (last - first + 1) > 256 * credit_max + span * share:
                 return False
     return True
@@ -2005,6 +2005,281 @@ def held_leaf_order_6(case):
 @case(BOTH, "rules")
 def held_leaf_order_8(case):
     held_leaf_order(case, 8, HELD_PAIR_PLAN + HELD_QUAD_PLAN)
+
+
+# Random venues within the arrival rule behind full leaves, and CREDIT_MAX commits while entries wait
+
+PACED_BUDGET = 144
+FILLER_SHARE = 8
+PROBE_SHARE = 12
+COMMIT_PROBE_SHARE = 16
+
+# Accept cycles around a COMMIT write in which either cap can apply. An entry accepted two cycles
+# before the write is charged before the earliest copy, and queued writes can delay the copy.
+COMMIT_REACH = (1, 16)
+
+
+def keeps_credit(cycles, share, caps):
+    """True when the balance less 256 for each entry not yet released never falls below zero.
+
+    caps lists (cycle, CREDIT_MAX) from cycle 0. Each arrival is charged 256
+    and every cycle earns the share. The window runs from the first arrival to
+    the last, because a release is decided on the balance before its own
+    cycle's share, which makes this one SHARE stricter than counting both ends.
+    """
+    events = sorted([(cycle, 0, cap) for cycle, cap in caps[1:]] + [(cycle, 1, None) for cycle in cycles])
+    limit = caps[0][1]
+    balance = 256 * limit
+    now = 0
+    for cycle, kind, cap in events:
+        balance = min(256 * limit, balance + (cycle - now) * share)
+        now = cycle
+        if kind == 0:
+            limit = cap
+            balance = min(balance, 256 * limit)
+            continue
+        balance -= 256
+        if balance < 0:
+            return False
+    return True
+
+
+def cap_steps(commits, venue):
+    """CREDIT_MAX of a venue from cycle 0, taking the lower cap within COMMIT_REACH of each commit."""
+    steps = [(0, gz.Config().credit_max[venue])]
+    for cycle, caps in commits:
+        if venue in caps:
+            before, after = COMMIT_REACH
+            steps.append((cycle - before, min(steps[-1][1], caps[venue])))
+            steps.append((cycle + after, caps[venue]))
+    return steps
+
+
+def sweep_depth(arrivals, first, last):
+    """Most entries each venue holds in stamp order while a sweep takes one slot in eight.
+
+    The sweep runs from cycle first to cycle last, and the worst of its eight phases is taken.
+    """
+    worst = [0] * gz.NUM_VENUES
+    for phase in range(8):
+        pending = sorted(arrivals)
+        waiting = []
+        held = [0] * gz.NUM_VENUES
+        k = 0
+        cycle = pending[0][0]
+        while k < len(pending) or waiting:
+            while k < len(pending) and pending[k][0] <= cycle:
+                venue = pending[k][1]
+                held[venue] += 1
+                worst[venue] = max(worst[venue], held[venue])
+                heapq.heappush(waiting, pending[k])
+                k += 1
+            sweep_slot = first <= cycle <= last and cycle % 8 == phase
+            if not sweep_slot and waiting and waiting[0][0] + GRANT_LATENCY <= cycle:
+                held[heapq.heappop(waiting)[1]] -= 1
+            cycle += 1
+    return worst
+
+
+def claim_conforming(case, arrivals, share, commits, depth, margin=0):
+    """Mask of the senders that keep to the arrival rule and never wait past their reserved entries."""
+    conforming = 0
+    senders = sorted({venue for _, venue in arrivals})
+    for venue in senders:
+        cycles = [cycle for cycle, v in arrivals if v == venue]
+        if keeps_credit(cycles, share[venue], cap_steps(commits, venue)) \
+                and depth[venue] <= gz.RESERVED_DEPTH - margin:
+            conforming |= 1 << venue
+    print("gen: venues %04x keep to the arrival rule, most entries waiting in stamp order %s"
+          % (conforming, " ".join("%d:%d" % (v, depth[v]) for v in senders)))
+    if conforming != sum(1 << v for v in senders):
+        raise ValueError("%s: only venues %04x of %04x keep to the arrival rule"
+                         % (case.name, conforming, sum(1 << v for v in senders)))
+    return conforming
+
+
+class Sender:
+    """Own-symbol updates of every venue, counted so that each one publishes."""
+
+    def __init__(self, case):
+        self.case = case
+        self.counts = [0] * gz.NUM_VENUES
+
+    def send(self, cycle, venue):
+        own_update(self.case, cycle, venue, self.counts[venue])
+        self.counts[venue] += 1
+
+
+def thin(cycles, share, credit_max):
+    """Drop the arrivals that would break the arrival rule, starting from a full balance."""
+    kept = []
+    for cycle in sorted(set(cycles)):
+        if keeps_credit(kept + [cycle], share, [(0, credit_max)]):
+            kept.append(cycle)
+    return kept
+
+
+def paced_cycles(rng, start, stop, period, credit_max, share):
+    """Arrivals near a period with bursts of up to CREDIT_MAX + 1, thinned to the arrival rule."""
+    candidates = []
+    cycle = start
+    while cycle < stop:
+        if rng.random() < 0.15:
+            candidates += range(cycle, cycle + rng.randint(2, credit_max + 1))
+            cycle += credit_max + 1
+        else:
+            candidates.append(cycle)
+        cycle += max(1, period + rng.choice((-1, -1, 0, 0, 1)))
+    return thin(candidates, share, credit_max)
+
+
+def probe_arrivals(rng, probes, first, stop, share):
+    """Younger entries from the probe venues in turn, thinned to each probe's arrival rule."""
+    step = rng.randint(2, 5)
+    arrivals = []
+    for index, venue in enumerate(probes):
+        cycles = range(first + step * index, stop, step * len(probes))
+        arrivals += [(cycle, venue) for cycle in thin(cycles, share, gz.Config().credit_max[venue])]
+    return arrivals
+
+
+@case(BOTH, "rules")
+def credit_held_random(case):
+    # Pace three to five venues near their shares with CREDIT_MAX 1 to 3, behind runs of older
+    # credit tokens from up to four other venues that fill the tree, with younger probes after them
+    rng = case.rng
+    order = rng.sample(range(gz.NUM_VENUES), gz.NUM_VENUES)
+    paced = order[:rng.randint(3, 5)]
+    fillers = order[len(paced):len(paced) + 4]
+    probes = order[len(paced) + 4:len(paced) + 8]
+    share = {v: 0 for v in range(gz.NUM_VENUES)}
+    credit_max = {}
+    for venue in fillers:
+        share[venue], credit_max[venue] = FILLER_SHARE, 16
+    for venue in probes:
+        share[venue] = PROBE_SHARE
+
+    # Draw send periods until their shares fit beside the others
+    while True:
+        period = {venue: rng.randint(2, 12) for venue in paced}
+        for venue in paced:
+            share[venue] = -(-256 // period[venue]) + rng.randint(0, 3)
+        if sum(share[venue] for venue in paced) <= PACED_BUDGET:
+            break
+    for venue in paced:
+        credit_max[venue] = rng.randint(1, 3)
+        print("gen: venue %d sends about every %d cycles with SHARE %d and CREDIT_MAX %d"
+              % (venue, period[venue], share[venue], credit_max[venue]))
+    commit = case.configure(0, share=share, credit_max=credit_max) - 1
+    sender = Sender(case)
+
+    # Start after the commit's sweep, so that every cycle is a live slot
+    episodes = 12
+    for episode in range(episodes):
+        start = ISOLATION_START + 1000 * episode + 20
+        active = rng.sample(fillers, rng.randint(1, 4))
+        older = rng.randint(0, 16)
+        stop = start + rng.randint(32, 128)
+        streams = {venue: paced_cycles(rng, start + rng.randrange(period[venue]), stop, period[venue],
+                                       credit_max[venue], share[venue]) for venue in paced}
+        probe_entries = probe_arrivals(rng, probes, start + rng.randint(4, 24), stop + 24, PROBE_SHARE)
+
+        # Shorten the older runs until no venue waits past its reserved entries
+        while True:
+            arrivals = [(start - older + k, venue) for venue in active for k in range(older)]
+            arrivals += [(cycle, venue) for venue in paced for cycle in streams[venue]]
+            arrivals += probe_entries
+            if older == 0 or max(stamp_order_depth(arrivals)) <= gz.RESERVED_DEPTH:
+                break
+            older -= 1
+        for cycle, venue in arrivals:
+            sender.send(cycle, venue)
+        print("gen: episode %d from cycle %d, %d older entries from each of venues %s, %d paced entries"
+              % (episode, start, older, " ".join(map(str, sorted(active))),
+                 sum(len(cycles) for cycles in streams.values())))
+
+    # Claim every venue that keeps to the arrival rule and never waits past its reserved entries
+    arrivals = [(e.cycle, e.args[0]) for e in case.events if e.kind == "BEAT"]
+    conforming = claim_conforming(case, arrivals, share, [(commit, credit_max)], stamp_order_depth(arrivals))
+    work_checks(case, max(cycle for cycle, _ in arrivals), conforming)
+    case.checks.append("CONFORMING %04x" % conforming)
+    case.checks.append("EXACT")
+
+
+@case(BOTH, "rules")
+def credit_max_commit(case):
+    # Lower the CREDIT_MAX of one venue and raise another's in one commit while their entries wait
+    # behind older credit tokens, and swap them at the next commit. Every commit restarts the sweep,
+    # so every episode runs beside sweep slots.
+    rng = case.rng
+    order = rng.sample(range(gz.NUM_VENUES), gz.NUM_VENUES)
+    pair = order[:2]
+    fillers = order[2:5]
+    second_fillers = order[5:8]
+    probes = order[8:12]
+    share = {v: 0 for v in range(gz.NUM_VENUES)}
+    for venue in fillers + second_fillers:
+        share[venue] = FILLER_SHARE
+    for venue in probes:
+        share[venue] = COMMIT_PROBE_SHARE
+    for venue in pair:
+        share[venue] = rng.choice((16, 24, 32, 48))
+    high, low = rng.randint(10, 14), rng.randint(1, 2)
+    caps = {pair[0]: high, pair[1]: low}
+    caps.update({venue: 16 for venue in fillers + second_fillers})
+    commits = [(case.configure(0, share=share, credit_max=caps) - 1, dict(caps))]
+    print("gen: venues %d and %d with SHARE %d and %d swap CREDIT_MAX %d and %d at every commit"
+          % (pair[0], pair[1], share[pair[0]], share[pair[1]], high, low))
+    sender = Sender(case)
+
+    episodes = 8
+    start = 2000
+    for episode in range(episodes):
+        lowered, raised = (pair[0], pair[1]) if episode % 2 == 0 else (pair[1], pair[0])
+        second_active = rng.sample(second_fillers, rng.randint(2, 3))
+        older = rng.randint(10, 14)
+        arrivals = [(start - older + k, venue) for venue in fillers for k in range(older)]
+
+        # Send most or all of the high cap from the venue about to be lowered, then commit while it
+        # waits. Its last entry is accepted two cycles before the write, so that every entry is
+        # releasable and keeps its credit under the lowered cap. Its leaf FIFO and the node FIFOs on
+        # its path hold about ten tokens, so the rest stay releasable behind the older entries.
+        burst = rng.randint(high - 2, high)
+        arrivals += [(start + k, lowered) for k in range(burst)]
+        commit = start + burst + 1 + rng.randint(0, 10)
+        case.configure(commit - 2, credit_max={lowered: low, raised: high})
+        commits.append((commit, {lowered: low, raised: high}))
+
+        # Let the raised venue fill its new cap, then send all of it behind a second run of older
+        # entries and go on at its share, so that its waiting entries need what it earns meanwhile
+        refill = commit + COMMIT_REACH[1] + -(-256 * high // share[raised])
+        second = rng.randint(8, 14)
+        arrivals += [(refill - second + k, venue) for venue in second_active for k in range(second)]
+        period = -(-256 // share[raised])
+        follow = list(range(refill + high, refill + high + 32, period))[:gz.RESERVED_DEPTH - 2 - high]
+        paced = list(range(refill, refill + high)) + follow
+        arrivals += [(cycle, raised) for cycle in thin(paced, share[raised], high)]
+
+        # Offer younger entries from the probes while both venues wait
+        arrivals += probe_arrivals(rng, probes, start + rng.randint(1, 6), refill + high + 24, COMMIT_PROBE_SHARE)
+        for cycle, venue in sorted(arrivals):
+            sender.send(cycle, venue)
+        print("gen: episode %d from cycle %d, venue %d sends %d of CREDIT_MAX %d, commit at cycle %d lowers it to %d "
+              "and raises venue %d to %d, which sends it all at cycle %d"
+              % (episode, start, lowered, burst, high, commit, low, raised, high, refill))
+        start += 1500
+
+    # Claim every venue that keeps to the arrival rule, with a slot of margin for a sweep restart.
+    # Entries in flight at a commit take the new epoch, so the order is checked by the rules alone.
+    arrivals = [(e.cycle, e.args[0]) for e in case.events if e.kind == "BEAT"]
+    last = max(cycle for cycle, _ in arrivals)
+    conforming = claim_conforming(case, arrivals, share, commits, sweep_depth(arrivals, 0, last), margin=1)
+    case.read_counters(last + 1_000)
+    case.checks.append("CONFORMING %04x" % conforming)
+    case.checks.append("EVERY %04x" % conforming)
+    case.checks.append("NODROP")
+    case.checks.append("FINAL")
+    report_load(case)
 
 
 # Work conservation
@@ -2665,9 +2940,11 @@ def soak_own_symbols_token_wait(case):
                  steady=steady, steady_rate=0.05)
     for venue in steady:
         case.checks.append("SPAN %d %d %d 0" % (venue, start, stop))
+    # Leave drops to EVERY and the counters. A steady venue queues past its reserved entries while
+    # egress is held, and its spill register can then wait for the pool write slot when its next
+    # record arrives, which drops that record.
     case.read_counters(stop + 1_000)
     case.checks.append("EVERY ffff")
-    case.checks.append("NODROP %04x" % sum(1 << venue for venue in steady))
     case.checks.append("TOKENWAIT")
     case.checks.append("FINAL")
     report_load(case)

@@ -8,6 +8,7 @@ import tempfile
 import unittest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import check  # noqa: E402
 import gen  # noqa: E402
 import gz_model as gz  # noqa: E402
 
@@ -345,6 +346,67 @@ class CheckerOnModelTraces(unittest.TestCase):
             result = self.check(directory)
             self.assertEqual(result.returncode, 1, result.stdout)
             self.assertIn("entries without a beat but DROPPED is 0", result.stdout)
+
+
+class CreditBound(unittest.TestCase):
+    """The shadow's credit bound on traces in stamp order, one beat a cycle from 20 cycles after accept."""
+
+    def shadow(self, directory, case, waiting=True):
+        segments = gz.split_segments(*write_case(directory, case))
+        fabricate_segments(directory, segments)
+        checker = check.Checker(check.Run(directory).segments[-1], check.Report())
+        checker.check()
+        shadow = check.Shadow(checker)
+        if not waiting:
+            shadow.waiting_bound = lambda bounds, *_: [False] * len(bounds.accept)
+        return shadow
+
+    def held_case(self):
+        # Queue 28 older entries of venues 2 and 3 ahead of venue 1, which sends at its share
+        case = gen.Case("credit_bound", "nbbo", 1, gz.NUM_SYMBOLS)
+        share = {venue: 0 for venue in range(gz.NUM_VENUES)}
+        share.update({1: 64, 2: 16, 3: 16, 5: 64})
+        case.configure(0, share=share, credit_max={1: 1, 2: 16, 3: 16, 5: 1})
+        for k in range(14):
+            for venue in (2, 3):
+                gen.own_update(case, 186 + k, venue, k)
+        for k in range(16):
+            gen.own_update(case, 200 + 4 * k, 1, k)
+        return case
+
+    def test_waiting_entries_keep_their_credit(self):
+        with tempfile.TemporaryDirectory() as directory:
+            case = self.held_case()
+            case.read_counters(600)
+            case.end(700)
+            self.assertTrue(all(self.shadow(directory, case).venue(1).credit))
+            # The bound without the releasable entries must lose credit while the beats wait
+            self.assertFalse(all(self.shadow(directory, case, waiting=False).venue(1).credit))
+
+    def test_burst_past_the_cap_is_not_credit(self):
+        with tempfile.TemporaryDirectory() as directory:
+            case = self.held_case()
+            for k in range(3):
+                gen.own_update(case, 300 + k, 5, k)
+            case.read_counters(600)
+            case.end(700)
+            self.assertEqual(self.shadow(directory, case).venue(5).credit, [True, False, False])
+
+    def test_commit_with_waiting_entries(self):
+        # Lower venue 6's CREDIT_MAX from 4 to 1 while its four entries can still wait for release. The
+        # cap then leaves one credit beside the releasable entries, so the fourth token can be a spare token.
+        with tempfile.TemporaryDirectory() as directory:
+            case = gen.Case("credit_bound_commit", "nbbo", 1, gz.NUM_SYMBOLS)
+            case.configure(0, share={venue: 16 if venue == 6 else 0 for venue in range(gz.NUM_VENUES)},
+                           credit_max={6: 4})
+            for k in range(4):
+                gen.own_update(case, 400 + k, 6, k)
+            case.configure(402, credit_max={6: 1})
+            case.read_counters(600)
+            case.end(700)
+            credit = self.shadow(directory, case).venue(6).credit
+            self.assertTrue(credit[0])
+            self.assertFalse(credit[3])
 
 
 def fabricate_segments(directory, segments, lost=0, corrupt=None, remove=None):
