@@ -196,7 +196,9 @@ number of the venue's entries that are releasable at the start of the cycle
 (see Tokens and keys), the one whose token is released in that cycle included.
 A venue therefore keeps what it earns while its entries wait for room in its
 leaf FIFO, and the cap falls back to ``256 * CREDIT_MAX[v]`` once it has
-released them. A commit caps the balance with the new CREDIT_MAX. A token's
+released them. Once a commit has copied the configuration (see COMMIT),
+the cap uses the new CREDIT_MAX, so a lower CREDIT_MAX cuts the balance to
+``256 * (CREDIT_MAX[v] + W)`` with the new value. A token's
 kind is decided on the balance at the start of the cycle, and its payment and
 that slot's SHARE are applied together before the cap. Held cycles and
 initialization cycles earn nothing. The
@@ -266,7 +268,9 @@ spill is keyed as backlogged and is not covered. With egress never held,
 every cycle after initialization is a slot, and a venue that never has more
 than RESERVED_DEPTH entries waiting and whose arrivals in every window of n
 cycles since initialization number at most
-``CREDIT_MAX[v] + n * SHARE[v] / 256`` is conforming throughout. Such a
+``CREDIT_MAX[v] + (n - 1) * SHARE[v] / 256`` is conforming throughout. The
+window counts n - 1 slots because the arrival in its last cycle finds only
+the SHARE of the slots before it. Such a
 venue has the credit for each of its tokens when the token's entry becomes
 releasable, and because the cap grows by 256 for every releasable entry, it
 still has it when a full leaf FIFO delays the release.
