@@ -1612,6 +1612,89 @@ module tb_gz_sequencer;
     finish_test("held_right_floor");
   endtask
 
+  // Note the cycles of one venue's nth grant and another's first
+  task automatic watch_nth_grant(input longint stop, input int leader, input int count,
+                                 input int follower, output longint nth, output longint first);
+    int grants;
+    nth = -1;
+    first = -1;
+    grants = 0;
+    while (cycle < stop) begin
+      @(negedge clk);
+      if (queue_bus.pop_valid && queue_bus.pop_venue == 4'(leader)) begin
+        grants++;
+        if (grants == count) begin
+          nth = cycle;
+        end
+      end
+      if (queue_bus.pop_valid && queue_bus.pop_venue == 4'(follower) && first < 0) begin
+        first = cycle;
+      end
+    end
+  endtask
+
+  // A lone left head waits a cycle on a right floor left behind by a spare release
+  // The plan is the bounded work conservation counterexample at 4 venues,
+  // taken to 16 venues. Venues 1 to 7 and 9 each send one entry beside venue
+  // 8's first. The left ones win the tie at the root and venue 9 takes a place
+  // on venue 8's path, so venue 8's tokens back up and its leaf holds its entry
+  // stamped base + 7, the last of its 8 credits, with the entry stamped base +
+  // 8 releasable behind it. When the leaf releases base + 7 it floors at that
+  // key, open, and in the next cycle it sends base + 8 to the spare tree. The
+  // floor reaches the root's right child as venue 8's token keyed base + 7
+  // leaves it, while venue 0's on-time token stamped base + 9 is the lone left
+  // head and venue 12's entry stamped base + 19 keeps the right side pending.
+  // Venue 0's spare token stamped base + 10 already waits at the spare root.
+  // Grant order puts venue 0's entry stamped base + 9 in the slot after venue
+  // 8's eighth grant, because every older token has been granted by then.
+  task automatic test_stale_right_floor();
+    longint base;
+    longint venue8_eighth;
+    longint venue0_first;
+    $display("test stale_right_floor: venue 0's token two past a right floor that a spare release left behind stands alone at the root");
+    set_config(0, 8);
+    config_bus.active.credit_max[0] = CREDIT_MAX_W'(1);
+    reset_all(40, 2);
+    wait_init();
+    base = cycle + 4;
+
+    // Plan the arrivals of venues 0 to 9 and 12
+    for (int v = 1; v <= 9; v++) begin
+      plan[v].push_back(base);
+      traffic[v] = TRAFFIC_PLAN;
+    end
+    for (int c = 1; c < 9; c++) begin
+      plan[8].push_back(base + longint'(c));
+    end
+    plan[0].push_back(base + 9);
+    plan[0].push_back(base + 10);
+    plan[12].push_back(base + 19);
+    traffic[0] = TRAFFIC_PLAN;
+    traffic[12] = TRAFFIC_PLAN;
+    traffic_on = 1'b1;
+
+    // Note venue 8's eighth grant and venue 0's first
+    watch_nth_grant(base + 40, 8, 8, 0, venue8_eighth, venue0_first);
+    drain(500);
+    $display("  venue 8's eighth grant in cycle %0d, venue 0's first in cycle %0d (%0d cycles after acceptance), spare releases %0d",
+             venue8_eighth - base, venue0_first - base, venue0_first - base - 9, spare_releases);
+    if (venue8_eighth < 0 || venue0_first != venue8_eighth + 1) begin
+      fail("venue 0's entry stamped base + 9 was not issued in the slot after venue 8's entry stamped base + 7");
+    end
+    for (int v = 1; v <= 9; v++) begin
+      if (live_grants[v] != ((v == 8) ? 9 : 1)) begin
+        fail($sformatf("venue %0d was granted %0d times", v, live_grants[v]));
+      end
+    end
+    if (live_grants[0] != 2 || live_grants[12] != 1) begin
+      fail("an entry of venue 0 or 12 was not granted");
+    end
+    if (spare_releases != 2) begin
+      fail($sformatf("%0d spare releases, expected one each from venues 0 and 8", spare_releases));
+    end
+    finish_test("stale_right_floor");
+  endtask
+
   initial begin
     errors = 0;
     test_errors = 0;
@@ -1637,6 +1720,7 @@ module tb_gz_sequencer;
         "lone_head_floor": test_lone_head_floor();
         "open_right_floor": test_open_right_floor();
         "held_right_floor": test_held_right_floor();
+        "stale_right_floor": test_stale_right_floor();
         default: fail($sformatf("unknown unit test %s", unit_test));
       endcase
       if (passed + failed == 0) begin
