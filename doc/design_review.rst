@@ -17,7 +17,7 @@ bounded search, and R7-3 is a hang that the first fix of them brought in. The
 R8 rows are faults of the sequencer and the overflow path found by the
 top-level tests of work conservation, by a review of the fixes of R8-1 to
 R8-3 that worked cases through the design (R8-4 to R8-7), and by the bounded
-work conservation check (R8-9 and R8-10).
+work conservation check (R8-9 to R8-11).
 
 The fix named in each row is the one the design carries, apart from DR-5,
 whose fix R2-2 replaced, and R7-1 to R7-3, whose fixes R8-1 replaced. The
@@ -370,8 +370,9 @@ Findings
        stream of venue 0 with a gap of a few cycles held a lone venue 8
        token at the root for that gap, with the root empty.
      - serious
-     - The clear time is replaced by a floor per position: the older of the
-       children's staying heads and floors, a cycle late, and at a leaf the
+     - The clear time is replaced by a floor per position, a cycle late:
+       the older of the children's bounds, each child bounded by its head
+       that stays (closed) or else by its own floor, and at a leaf the
        candidate's key or the fresh time. A lone head passes when its key is
        before the sibling's floor.
      - Unit test ``unit_sequencer_lone_head_floor``, the node checker's
@@ -477,6 +478,24 @@ Findings
        builds, which all failed before the fix, with ``a_work_conserving``
        on. Pass. The result of ``sequencer/seq_work`` is in the README's
        proof table.
+   * - R8-11
+     - Found by the same check after R8-10's fix. A venue releases its
+       last credit token with entries behind it, so its leaf floors at that
+       key, open, and in the next cycle it has no credit and sends its next
+       entry to the spare tree. The node above the leaf takes the leaf's
+       registered floor a cycle late, so the root holds another venue's
+       lone on-time credit token for a cycle on a floor two below its key.
+       In the next cycle the credit root is empty and the spare root holds
+       that venue's spare token back for its credit token, so the slot is
+       idle while the venue's entry is 8 cycles old (6 at the proofs' size).
+     - minor
+     - None yet. A floor above a leaf that reads what the leaf releases in
+       the cycle, with a leaf that floors at the fresh time after a late or
+       spare release, passed the bounded check at depth 17 in a trial, but
+       cost about 180 ps of slack before buffering and was not taken.
+       Listed in the known issues of the README.
+     - Unit test ``unit_sequencer_stale_right_floor`` and
+       ``sequencer/seq_work``, which fail and are listed.
 
 Feed handler
 ------------

@@ -393,6 +393,13 @@ Ordering and fairness
        ``work_tie_burst_lone_head`` and ``isolation_switching`` at seed 217,
        each on both builds
      -
+   * - A lone on-time credit token beside the floor of a leaf that has
+       released its last credit token with entries behind it and then sends
+       the next one to the spare tree, while the spare root holds that
+       venue's spare token (Grant order, Latency and throughput)
+     - unit ``stale_right_floor``, which fails and is listed (review row
+       R8-11)
+     -
    * - Sweeps under full live load, commits of SHARE and CREDIT_MAX in
        mid-run, refused commits, HALT, egress held in phases, venues
        switching between silence, bursts and floods into the pool, POOL_LIMIT
@@ -421,6 +428,14 @@ Ordering and fairness
      - ``held_leaf_credit_kept``, ``held_leaf_order_2``,
        ``held_leaf_order_4``, ``held_leaf_order_6``, ``held_leaf_order_8``,
        each on both builds
+     -
+   * - Stamp order and work conservation among random venues within the
+       arrival rule (CREDIT_MAX 1 to 3, bursts near their share period)
+       behind runs of older entries that fill the tree, and CREDIT_MAX
+       commits that lower one venue's cap and raise another's while their
+       entries wait (Slots and credits, Grant order)
+     - ``credit_held_random_<seed>``, ``credit_max_commit_<seed>``, at seeds
+       1 to 3, each on both builds
      -
    * - Stamp order across forward jumps of the time input past 2^15, 2^31
        and 2^47 ns (Grant order)
