@@ -61,6 +61,14 @@ export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)macro_place.tcl
 # and a shift of the clock tree. A larger margin pads the row outputs past
 # their share of the period, and at 60 ps they missed setup at WC by up to
 # 22.5 ps.
+# Every other consolidator unit repairs hold to 10 ps, because the routed
+# design lost up to 5 ps of the hold slack that a repair with no margin left,
+# which took an input of the nbbo consolidation and of the montage compaction
+# below zero at BC. The feed handler's units, whose ports follow the virtual
+# clock, keep their own settings.
+ifeq ($(filter gz_feed_%,$(DESIGN_NAME)),)
+export HOLD_SLACK_MARGIN = 10
+endif
 SMALL_UNITS = gz_seq_credit gz_seq_leaf% gz_issue
 PIN_BOUND_UNITS = gz_montage_op_candidates%
 MACRO_UNITS = gz_pool

@@ -286,9 +286,15 @@ def share(groups, cycle):
             group.time_in = time
 
     # Round both sides alike where they meet, so that the two delays add up to the cycle
+    # A side that faces only glue or a top port rounds in the units' favour,
+    # so that a unit never loses the fraction to the rounding.
     for group in groups:
         if group.time_out is not None and group.time_in is not None and group.time_in > group.time_out + 0.5:
             group.time_out, group.time_in = math.floor(group.time_out), math.ceil(group.time_in)
+        elif group.time_out is None and group.time_in is not None:
+            group.time_in = math.floor(group.time_in)
+        elif group.time_in is None and group.time_out is not None:
+            group.time_out = math.ceil(group.time_out)
         else:
             for side in ("time_out", "time_in"):
                 if getattr(group, side) is not None:
