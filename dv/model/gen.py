@@ -1895,8 +1895,11 @@ def within_arrival_rule(cycles, share, credit_max):
     return True
 
 
-def stamp_order_depth(arrivals):
-    """Most entries each venue holds when entries are issued in stamp order, one a cycle, from the grant stage on."""
+def stamp_order_depth(arrivals, busy=None):
+    """Most entries each venue holds when entries are issued in stamp order, one a cycle, from the grant stage on.
+
+    busy names the cycles that issue no entry, such as sweep slots.
+    """
     pending = sorted(arrivals)
     waiting = []
     held = [0] * gz.NUM_VENUES
@@ -1910,7 +1913,7 @@ def stamp_order_depth(arrivals):
             depth[venue] = max(depth[venue], held[venue])
             heapq.heappush(waiting, pending[k])
             k += 1
-        if waiting and waiting[0][0] + GRANT_LATENCY <= cycle:
+        if (busy is None or not busy(cycle)) and waiting and waiting[0][0] + GRANT_LATENCY <= cycle:
             held[heapq.heappop(waiting)[1]] -= 1
         cycle += 1
     return depth
@@ -2062,22 +2065,8 @@ def sweep_depth(arrivals, first, last):
     """
     worst = [0] * gz.NUM_VENUES
     for phase in range(8):
-        pending = sorted(arrivals)
-        waiting = []
-        held = [0] * gz.NUM_VENUES
-        k = 0
-        cycle = pending[0][0]
-        while k < len(pending) or waiting:
-            while k < len(pending) and pending[k][0] <= cycle:
-                venue = pending[k][1]
-                held[venue] += 1
-                worst[venue] = max(worst[venue], held[venue])
-                heapq.heappush(waiting, pending[k])
-                k += 1
-            sweep_slot = first <= cycle <= last and cycle % 8 == phase
-            if not sweep_slot and waiting and waiting[0][0] + GRANT_LATENCY <= cycle:
-                held[heapq.heappop(waiting)[1]] -= 1
-            cycle += 1
+        depth = stamp_order_depth(arrivals, lambda cycle: first <= cycle <= last and cycle % 8 == phase)
+        worst = [max(a, b) for a, b in zip(worst, depth)]
     return worst
 
 
