@@ -1485,27 +1485,6 @@ module tb_gz_sequencer;
     finish_test("lone_head_floor");
   endtask
 
-  // Note the cycles of one venue's third grant and another's first
-  task automatic watch_third_grant(input longint stop, input int leader, input int follower,
-                                   output longint third, output longint first);
-    int grants;
-    third = -1;
-    first = -1;
-    grants = 0;
-    while (cycle < stop) begin
-      @(negedge clk);
-      if (queue_bus.pop_valid && queue_bus.pop_venue == 4'(leader)) begin
-        grants++;
-        if (grants == 3) begin
-          third = cycle;
-        end
-      end
-      if (queue_bus.pop_valid && queue_bus.pop_venue == 4'(follower) && first < 0) begin
-        first = cycle;
-      end
-    end
-  endtask
-
   // A lone left head passes an open right floor one below its key
   // The plan is a bounded work conservation counterexample at 4 venues, with
   // venues 2 and 3 moved to venues 8 and 9 so that each pair of siblings and
@@ -1548,7 +1527,7 @@ module tb_gz_sequencer;
     traffic_on = 1'b1;
 
     // Note venue 9's third grant and venue 0's first
-    watch_third_grant(base + 40, 9, 0, venue9_third, venue0_first);
+    watch_nth_grant(base + 40, 9, 3, 0, venue9_third, venue0_first);
     drain(500);
     $display("  venue 9's third grant in cycle %0d, venue 0's first in cycle %0d (%0d cycles after acceptance), spare root held in %0d live slots",
              venue9_third - base, venue0_first - base, venue0_first - base - 3, spare_hold_seen);
@@ -1597,7 +1576,7 @@ module tb_gz_sequencer;
     traffic_on = 1'b1;
 
     // Note venue 9's third grant and venue 1's first
-    watch_third_grant(base + 40, 9, 1, venue9_third, venue1_first);
+    watch_nth_grant(base + 40, 9, 3, 1, venue9_third, venue1_first);
     drain(500);
     $display("  venue 9's third grant in cycle %0d, venue 1's first in cycle %0d (%0d cycles after acceptance)",
              venue9_third - base, venue1_first - base, venue1_first - base - 4);
