@@ -2986,5 +2986,105 @@ def work_tie_burst_lone_head(case):
     case.checks.append("EXACT")
 
 
+# Credit floors beside a lone on-time credit token
+
+FLOOR_START = ISOLATION_START + 20
+
+
+def credit_floor(case, credit_max, plan, outside):
+    """Send plan's (offset, venue) updates from FLOOR_START under the CREDIT_MAX values of credit_max.
+
+    The venues named in outside must break the arrival rule, and every other
+    sender must keep to it. Returns the arrival list.
+    """
+    commit = case.configure(0, credit_max=credit_max) - 1
+
+    # Raise the time input by one a cycle
+    case.timeline.step = 1
+
+    # Start after the commit's sweep, so that every cycle is a live slot
+    sender = Sender(case)
+    arrivals = sorted((FLOOR_START + offset, venue) for offset, venue in plan)
+    for cycle, venue in arrivals:
+        sender.send(cycle, venue)
+    for venue in sorted({v for _, v in arrivals}):
+        offsets = [cycle - FLOOR_START for cycle, v in arrivals if v == venue]
+        print("gen: venue %d, CREDIT_MAX %d, updates at b + %s" % (venue, credit_max.get(venue, 8),
+                                                                   " ".join(map(str, offsets))))
+
+    # Claim the senders within their credit, and confirm that they are exactly the expected ones
+    depth = stamp_order_depth(arrivals)
+    conforming = 0
+    senders = sorted({venue for _, venue in arrivals})
+    for venue in senders:
+        cycles = [cycle for cycle, v in arrivals if v == venue]
+        caps = cap_steps([(commit, credit_max)], venue)
+        if keeps_credit(cycles, 14, caps) and depth[venue] <= gz.RESERVED_DEPTH:
+            conforming |= 1 << venue
+    expected = sum(1 << venue for venue in senders if venue not in outside)
+    if conforming != expected:
+        raise ValueError("%s: venues %04x keep to the arrival rule, expected %04x" % (case.name, conforming, expected))
+    print("gen: b is cycle %d, venues %04x keep to the arrival rule" % (FLOOR_START, conforming))
+    work_checks(case, arrivals[-1][0])
+    case.checks.append("CONFORMING %04x" % conforming)
+    return arrivals
+
+
+@case(BOTH, "rules")
+def work_stale_credit_floor(case):
+    # Venues 1 to 9 arrive in cycle b and venue 8 sends eight more, the last past its credit. Venue 0,
+    # with CREDIT_MAX 1, sends a credit token at b + 9 and a spare one at b + 10, and venue 12 sends
+    # one at b + 19. Every older credit token is granted by b + 23, so venue 0's entry of b + 9 must
+    # be granted in slot b + 24 while venue 8's next entry goes to the spare tree.
+    plan = [(0, venue) for venue in range(1, 10)]
+    plan += [(offset, 8) for offset in range(1, 9)]
+    plan += [(9, 0), (10, 0), (19, 12)]
+    credit_floor(case, {0: 1}, plan, outside=(0, 8))
+
+
+@case(BOTH, "rules")
+def work_stale_credit_floor_left(case):
+    # The same with the floor on the root's left side. Eight venues arrive in cycle b, a cycle before
+    # venue 3, so that its tokens back up behind them; on the right they would lose the tie to it.
+    # Venue 2 arrives in b + 1 and venue 3 sends nine from b + 1, the last past its credit. Venue 12,
+    # with CREDIT_MAX 1, sends a credit token at b + 10 and a spare one at b + 11, and venue 4's entry
+    # of b + 20 keeps the left side pending. Venue 3's last credit token is granted in slot b + 24, so
+    # venue 12's entry of b + 10 must be granted in slot b + 25.
+    plan = [(0, venue) for venue in (5, 8, 9, 10, 11, 13, 14, 15)]
+    plan += [(1, 2)] + [(offset, 3) for offset in range(1, 10)]
+    plan += [(10, 12), (11, 12), (20, 4)]
+    credit_floor(case, {12: 1}, plan, outside=(3, 12))
+
+
+# Each side is (bursting venue, lone venue, pending venue, older venues). The older venues are the
+# bursting venue's neighbour and seven venues of the other half.
+GAP_SIDES = ((8, 0, 12, (1, 2, 3, 4, 5, 6, 7, 9)), (3, 12, 6, (2, 8, 9, 10, 11, 13, 14, 15)))
+GAP_SPACING = 300
+
+
+@case(BOTH, "rules")
+def work_credit_gap_burst(case):
+    # In each episode the older venues arrive at e - 11 and e - 10 and the bursting venue sends nine
+    # updates from e - 9, then one at e and one at e + 6, all within its CREDIT_MAX of 16. Its tokens
+    # back up behind the older ones, so that its leaf still holds the entry of e when the entry of
+    # e + 6 becomes releasable. The lone venue's entry of e + 1 to e + 5, on the other side of the
+    # root, must be granted in the slot after the entry of e, ahead of e + 6. The pending venue sends
+    # at e + 16 to e + 18, so that its token climbs the bursting venue's side at that slot.
+    plan = []
+    episode = 0
+    for burst, lone, pending, older in GAP_SIDES:
+        for offset in range(1, 6):
+            for late in (16, 17, 18):
+                start = GAP_SPACING * episode
+                plan += [(start + k, venue) for venue in older for k in (-11, -10)]
+                plan += [(start + k, burst) for k in range(-9, 1)] + [(start + 6, burst)]
+                plan += [(start + offset, lone), (start + late, pending)]
+                print("gen: episode %d at b + %d, venue %d bursts, venue %d arrives at e + %d and venue %d at e + %d"
+                      % (episode, start, burst, lone, offset, pending, late))
+                episode += 1
+    credit_floor(case, {8: 16, 3: 16}, plan, outside=())
+    case.checks.append("EXACT")
+
+
 if __name__ == "__main__":
     sys.exit(main())
