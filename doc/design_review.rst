@@ -20,9 +20,10 @@ R8-3 that worked cases through the design (R8-4 to R8-7), and by the bounded
 work conservation check (R8-9 to R8-11).
 
 The fix named in each row is the one the design carries, apart from DR-5,
-whose fix R2-2 replaced, and R7-1 to R7-3, whose fixes R8-1 replaced. The
-last column names the test, proof or assertion that exercises the case, and
-what it showed when it was last run.
+whose fix R2-2 replaced, R7-1 to R7-3, whose fixes R8-1 replaced, and the
+leaf floors of R8-3, R8-4 and R8-10, which R8-11's fix replaced. The last
+column names the test, proof or assertion that exercises the case, and what
+it showed when it was last run.
 
 Findings
 --------
@@ -483,19 +484,30 @@ Findings
        last credit token with entries behind it, so its leaf floors at that
        key, open, and in the next cycle it has no credit and sends its next
        entry to the spare tree. The node above the leaf takes the leaf's
-       registered floor a cycle late, so the root holds another venue's
-       lone on-time credit token for a cycle on a floor two below its key.
-       In the next cycle the credit root is empty and the spare root holds
-       that venue's spare token back for its credit token, so the slot is
-       idle while the venue's entry is 8 cycles old (6 at the proofs' size).
-     - minor
-     - None yet. A floor above a leaf that reads what the leaf releases in
-       the cycle, with a leaf that floors at the fresh time after a late or
-       spare release, passed the bounded check at depth 17 in a trial, but
-       cost about 180 ps of slack before buffering and was not taken.
-       Listed in the known issues of the README.
-     - Unit test ``unit_sequencer_stale_right_floor`` and
-       ``sequencer/seq_work``, which fail and are listed.
+       registered floor a cycle late, so that floor climbs beside the token
+       that carries its key, and the root holds another venue's lone
+       on-time credit token for a cycle on a floor two below its key. In the
+       next cycle the credit root is empty and the spare root holds that
+       venue's spare token back for its credit token, so the slot is idle
+       while the venue's entry is 8 cycles old (6 at the proofs' size).
+     - serious
+     - A leaf has no floor register. The node above two leaves bounds a
+       leaf that keeps no head by what the leaf does in that cycle. In the
+       credit tree that is the key of the candidate it releases there, or
+       else the fresh time, because a venue without credit keys every later
+       credit token late. In the spare tree it is the key of the candidate
+       it releases there, that key open when the candidate goes to the
+       credit tree with a second releasable entry behind it, or else the
+       fresh time. The key is split into the candidate's stamp register and
+       the release time, and the release and fresh times only rank against
+       keys, so every compare still starts at a register.
+     - Top-level ``work_stale_credit_floor`` (the case above) and
+       ``work_stale_credit_floor_left`` (the same on the root's left side)
+       in both builds, unit ``unit_sequencer_stale_right_floor`` and
+       ``sequencer/seq_work``, which all failed before the fix, with the
+       order proof by k-induction and the isolation proofs. Pass.
+       ``work_credit_gap_burst`` (a later entry stamped well after the
+       released one) passed before the fix and passes.
 
 Feed handler
 ------------

@@ -396,9 +396,12 @@ Ordering and fairness
    * - A lone on-time credit token beside the floor of a leaf that has
        released its last credit token with entries behind it and then sends
        the next one to the spare tree, while the spare root holds that
-       venue's spare token (Grant order, Latency and throughput)
-     - unit ``stale_right_floor``, which fails and is listed (review row
-       R8-11)
+       venue's spare token, on either side of the root, and beside a leaf
+       whose next releasable entry is stamped well after the one it releases
+       (Grant order, Latency and throughput)
+     - unit ``stale_right_floor``, and ``work_stale_credit_floor``,
+       ``work_stale_credit_floor_left`` and ``work_credit_gap_burst``, each
+       on both builds
      -
    * - Sweeps under full live load, commits of SHARE and CREDIT_MAX in
        mid-run, refused commits, HALT, egress held in phases, venues

@@ -41,8 +41,10 @@ module gz_seq_leaf
     input  logic credit_granted,
     input  logic spare_granted,
     output logic on_time_waiting,
-    output logic floor_fresh,
-    output logic floor_open
+    output logic keyed_late,
+    output logic credit_floor_push,
+    output logic spare_floor_push,
+    output logic spare_floor_open
 );
 
   logic [HELD_W-1:0] spare_held;
@@ -68,6 +70,7 @@ module gz_seq_leaf
   // trees may have recorded a clear time past their stamps meanwhile.
   assign late = backlogged || spare_held != '0 || late_after;
   assign token.key = late ? release_time : release_stamp;
+  assign keyed_late = late;
   assign token.venue = venue_t'(VENUE);
 
   // Release one token a cycle into the tree its credit selects
@@ -86,12 +89,19 @@ module gz_seq_leaf
   // Hold spare grants while a credit token released on time waits
   assign on_time_waiting = on_time_left != '0;
 
-  // Bound the keys of the tokens still to come, for the trees' floors
-  // Once the candidate is released with no second releasable entry behind
-  // it, the next token comes from an entry that is not yet releasable.
+  // Bound the keys that can still enter each tree, for the floor above
+  // The node above reads these in the cycle, and only while the leaf FIFO
+  // keeps no head, so the FIFO has room and a candidate released into that
+  // tree goes now, bounded by its own key. A candidate without credit goes to
+  // the spare tree or waits behind a full one, and every later credit token is
+  // keyed late, no earlier than the fresh time. A candidate with credit goes
+  // to the credit tree. In the spare tree its key, open, then bounds a second
+  // releasable entry, whose stamp is later, and the fresh time bounds a late
+  // entry or none.
   assign release_second = release_count > RELEASE_COUNT_W'(1);
-  assign floor_fresh = !unreleased || (release_take && !release_second);
-  assign floor_open = floor_fresh || release_take;
+  assign credit_floor_push = unreleased && has_credit;
+  assign spare_floor_push = unreleased && (!has_credit || (release_second && !late));
+  assign spare_floor_open = spare_floor_push && has_credit;
 
   gz_seq_fifo u_credit_fifo (
       .clk(clk),

@@ -58,8 +58,10 @@ module gz_sequencer #(
   logic [NUM_VENUES-1:0] spare_granted;
   logic [NUM_VENUES-1:0] credit_granted;
   logic [NUM_VENUES-1:0] on_time_waiting;
-  logic [NUM_VENUES-1:0] floor_fresh;
-  logic [NUM_VENUES-1:0] floor_open;
+  logic [NUM_VENUES-1:0] keyed_late;
+  logic [NUM_VENUES-1:0] credit_floor_push;
+  logic [NUM_VENUES-1:0] spare_floor_push;
+  logic [NUM_VENUES-1:0] spare_floor_open;
   // Spare pushes are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   `pragma diagnostic push
@@ -157,8 +159,10 @@ module gz_sequencer #(
         .credit_granted(credit_granted[v]),
         .spare_granted(spare_granted[v]),
         .on_time_waiting(on_time_waiting[v]),
-        .floor_fresh(floor_fresh[v]),
-        .floor_open(floor_open[v])
+        .keyed_late(keyed_late[v]),
+        .credit_floor_push(credit_floor_push[v]),
+        .spare_floor_push(spare_floor_push[v]),
+        .spare_floor_open(spare_floor_open[v])
     );
 
     assign spare_granted[v]  = spare_root_pop && (spare_root_token.venue == venue_t'(v));
@@ -166,11 +170,14 @@ module gz_sequencer #(
   end
 
   // Credit and spare trees
+  // A credit leaf's bound is the key of the token it releases in the cycle or
+  // the fresh time, and neither is open.
   gz_seq_tree #(
       .NUM_VENUES(NUM_VENUES)
   ) u_credit_tree (
       .clk(clk),
       .rst_n(rst_n),
+      .release_time(release_time),
       .fresh_time(fresh_time),
       .leaf_valid(credit_leaf_valid),
       .leaf_token(credit_leaf_token),
@@ -179,8 +186,10 @@ module gz_sequencer #(
       .leaf_from_tail(credit_leaf_from_tail),
       .leaf_from_push(credit_leaf_from_push),
       .leaf_wanted(credit_leaf_wanted),
-      .leaf_floor_fresh(floor_fresh),
-      .leaf_floor_open(floor_open),
+      .leaf_stamp(queue.release_stamp),
+      .leaf_keyed_late(keyed_late),
+      .leaf_floor_push(credit_floor_push),
+      .leaf_floor_open('0),
       .leaf_pop(credit_leaf_pop),
       .root_pop(credit_root_pop),
       .root_valid(credit_root_valid),
@@ -192,6 +201,7 @@ module gz_sequencer #(
   ) u_spare_tree (
       .clk(clk),
       .rst_n(rst_n),
+      .release_time(release_time),
       .fresh_time(fresh_time),
       .leaf_valid(spare_leaf_valid),
       .leaf_token(spare_leaf_token),
@@ -200,8 +210,10 @@ module gz_sequencer #(
       .leaf_from_tail(spare_leaf_from_tail),
       .leaf_from_push(spare_leaf_from_push),
       .leaf_wanted(spare_leaf_wanted),
-      .leaf_floor_fresh(floor_fresh),
-      .leaf_floor_open(floor_open),
+      .leaf_stamp(queue.release_stamp),
+      .leaf_keyed_late(keyed_late),
+      .leaf_floor_push(spare_floor_push),
+      .leaf_floor_open(spare_floor_open),
       .leaf_pop(spare_leaf_pop),
       .root_pop(spare_root_pop),
       .root_valid(spare_root_valid),

@@ -30,7 +30,7 @@ module gz_sequencer_chk #(
     input gz_pkg::stamp_t [2*NUM_VENUES-1:1] credit_tail_key,
     input logic [2*NUM_VENUES-1:1] credit_pop,
     input logic [2*NUM_VENUES-1:2] credit_below,
-    input gz_pkg::stamp_t [2*NUM_VENUES-1:2] credit_floor_key,
+    input gz_pkg::stamp_t [NUM_VENUES-1:2] credit_floor_key,
     input logic [2*NUM_VENUES-1:1] spare_valid,
     input gz_pkg::token_t [2*NUM_VENUES-1:1] spare_tokens,
     input gz_pkg::stamp_t [2*NUM_VENUES-1:1] spare_tail_key,
@@ -566,13 +566,17 @@ module gz_sequencer_chk #(
     floor_order = 1'b1;
     quiet_empty = 1'b1;
     for (int c = 2; c <= LAST; c++) begin
-      floor_past &= credit_floor_key[c] <= fresh_ref;
+      if (c < NUM_VENUES) begin
+        floor_past &= credit_floor_key[c] <= fresh_ref;
+      end
       for (int m = c; m <= LAST; m++) begin
         if (in_subtree(m, c)) begin
-          if (m != c && credit_fifo[m].count != '0 && conforming[credit_fifo[m].head.venue]) begin
+          if (c < NUM_VENUES && m != c && credit_fifo[m].count != '0 &&
+              conforming[credit_fifo[m].head.venue]) begin
             floor_order &= credit_fifo[m].head.key >= credit_floor_key[c];
           end
-          if (m != c && credit_fifo[m].count == 2'd2 && conforming[credit_fifo[m].tail.venue]) begin
+          if (c < NUM_VENUES && m != c && credit_fifo[m].count == 2'd2 &&
+              conforming[credit_fifo[m].tail.venue]) begin
             floor_order &= credit_fifo[m].tail.key >= credit_floor_key[c];
           end
           if (m != c && !credit_below_q[c]) begin
@@ -582,7 +586,9 @@ module gz_sequencer_chk #(
       end
       for (int v = 0; v < NUM_VENUES; v++) begin
         if (in_subtree(NUM_VENUES + v, c) && unreleased[v] && conforming[v]) begin
-          floor_order &= release_stamp[v] >= credit_floor_key[c];
+          if (c < NUM_VENUES) begin
+            floor_order &= release_stamp[v] >= credit_floor_key[c];
+          end
           if (!credit_below_q[c] && (c < NUM_VENUES || credit_fifo[c].count == '0)) begin
             quiet_empty &= release_stamp[v] >= release_ref;
           end
@@ -732,7 +738,7 @@ module gz_sequencer_chk #(
             if (a != n && in_subtree(n, a)) begin
               tagged_ahead &= credit_fifo[a].count == '0 || token_le(credit_fifo[a].head, watched);
               tagged_ahead &= credit_fifo[a].count != 2'd2 || token_le(credit_fifo[a].tail, watched);
-              if (a >= 2) begin
+              if (a >= 2 && a < NUM_VENUES) begin
                 tagged_floor &= credit_floor_key[a] <= watched.key;
               end
             end
@@ -762,7 +768,7 @@ module gz_sequencer_chk #(
           if (in_subtree(NUM_VENUES + v, n)) begin
             run_path &= credit_fifo[n].count == '0 || token_le(credit_fifo[n].head, candidate);
             run_path &= credit_fifo[n].count != 2'd2 || token_le(credit_fifo[n].tail, candidate);
-            if (n >= 2) begin
+            if (n >= 2 && n < NUM_VENUES) begin
               run_path &= credit_floor_key[n] <= candidate.key;
             end
           end

@@ -363,8 +363,8 @@ module seq_formal
   logic [NODES:1] credit_push;
   token_t [NODES:1] credit_head;
   token_t [NODES:1] credit_tail;
-  stamp_t [NODES:2] credit_floor;
-  stamp_t [NODES:2] spare_floor;
+  stamp_t [VENUES-1:2] credit_floor;
+  stamp_t [VENUES-1:2] spare_floor;
   logic [VENUES-1:1] right_older;
   logic [VENUES-1:1] take_left;
   logic [VENUES-1:1] take_right;
@@ -754,7 +754,7 @@ module seq_formal
       ok_keys_past &= !credit_full[n] || credit_tail[n].key < release_time;
     end
     ok_floor_past = 1'b1;
-    for (int c = 2; c <= NODES; c++) begin
+    for (int c = 2; c < VENUES; c++) begin
       ok_floor_past &= credit_floor[c] <= fresh_time;
     end
   end
@@ -800,7 +800,7 @@ module seq_formal
   // floor, and no earlier than the tokens held there
   always_comb begin
     ok_floors = 1'b1;
-    for (int c = 2; c <= NODES; c++) begin
+    for (int c = 2; c < VENUES; c++) begin
       ok_floors &= !arrive_any[c] || arrive_least[c] >= credit_floor[c];
     end
     ok_heap = 1'b1;

@@ -18,18 +18,11 @@
 # time s - 1. The order proof's invariants are not asserted here. bmc3 runs
 # with its CaDiCaL solver.
 #
-# On this RTL the check fails in step 15, after 88 s of wall time (93 s of
-# processor time) while the machine's load average was about 6 on its 8
-# cores. At time 10 venue 2 releases its entry stamped 4 with three more,
-# stamped 5 to 7, releasable behind it, so its leaf floors at 4. At time 11
-# it has no credit and sends the entry stamped 5 to the spare tree, and its
-# token keyed 4 climbs, so node 3 floors at 4 for time 12. At time 12 that
-# token moves on to the root while venue 0's token keyed 6 is the lone head
-# of node 2, and the root holds it back for a cycle on the right floor of 4,
-# although the next token to arrive on the right is keyed 9. At time 14
-# the credit root is empty and the spare root, which holds venue 0's spare
-# token, is refused while venue 0's credit token waits, so the slot is idle
-# while venue 0 stores its entry stamped 6.
+# The check reaches the case of review row R8-11 in step 15: venue 2 releases
+# its last credit token with entries behind it and sends the next entry to the
+# spare tree, while venue 0's lone on-time credit token climbs on the other
+# side of the root. It passes on this RTL (see the README's proof table for
+# its time). Deeper runs are not part of CI.
 
 [options]
 mode bmc
