@@ -3086,5 +3086,58 @@ def work_credit_gap_burst(case):
     case.checks.append("EXACT")
 
 
+# The time input standing still
+
+# First cycle b and length of each hold, long form first
+STILL_HOLDS = ((20, 199), (600, 5))
+STILL_VENUES = (14, 4)
+
+
+def hold_time(case, holds, last):
+    """Raise the time input by one in every cycle up to last, except in the holds."""
+    held = {start + k for start, length in holds for k in range(length)}
+    case.timeline.step = 0
+    for cycle in range(1, last + 1):
+        if cycle not in held:
+            case.jump(cycle, 1)
+
+    # Confirm that the time line stands still in the holds only
+    for cycle in range(1, last + 1):
+        rise = case.timeline.at(cycle) - case.timeline.at(cycle - 1)
+        if rise != (cycle not in held):
+            raise ValueError("%s: time input rises by %d in cycle %d" % (case.name, rise, cycle))
+    for start, length in holds:
+        if case.timeline.at(start + length - 1) != case.timeline.at(start - 1):
+            raise ValueError("%s: time input moves in the hold from cycle %d" % (case.name, start))
+
+
+@case(BOTH, "rules")
+def work_time_still(case):
+    # The time input keeps its value of cycle b - 1 from b = 20 to b + 198. Venue 14 sends one update
+    # in each of b + 1 to b + 4 and venue 4 one in b + 5, so that all five carry the same stamp. The
+    # same traffic follows at b = 600 with the time input still from b to b + 4 only. Elsewhere the
+    # time input rises by one a cycle up to the counter reads, 1,000 cycles after the last update, and
+    # it stands still from then on while the block drains, with no update left waiting. Equal keys go
+    # to the lower venue, so the grant order and idle slots are free here, but each update must
+    # publish once, in its venue's order, with the right result.
+    sender = Sender(case)
+    for start, _ in STILL_HOLDS:
+        for offset in range(1, 5):
+            sender.send(start + offset, 14)
+        sender.send(start + 5, 4)
+
+    # Confirm that both venues keep within their credit
+    for venue in STILL_VENUES:
+        cycles = sorted(e.cycle for e in case.events if e.kind == "BEAT" and e.args[0] == venue)
+        if not keeps_credit(cycles, 14, cap_steps([], venue)):
+            raise ValueError("%s: venue %d goes past its credit" % (case.name, venue))
+
+    last = STILL_HOLDS[-1][0] + 5
+    work_checks(case, last, sum(1 << venue for venue in STILL_VENUES))
+    hold_time(case, STILL_HOLDS, case.last_cycle())
+    for start, length in STILL_HOLDS:
+        print("gen: time input still from cycle %d to %d" % (start, start + length - 1))
+
+
 if __name__ == "__main__":
     sys.exit(main())
