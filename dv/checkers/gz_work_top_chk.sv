@@ -5,6 +5,7 @@ module gz_work_top_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic [gz_pkg::TIME_W-1:0] time_ns,
     input logic [NUM_VENUES-1:0] venue_tvalid,
     input logic [NUM_VENUES-1:0] venue_tready,
     input logic live_slot,
@@ -47,6 +48,7 @@ module gz_work_top_chk #(
       .clk(clk),
       .rst_n(rst_n),
       .enable(1'b1),
+      .time_ns(time_ns),
       .stored(stored),
       .live_slot(live_slot),
       .grant(grant),
@@ -58,6 +60,7 @@ endmodule
 bind gz_nbbo_top gz_work_top_chk u_work_top_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .time_ns(time_ns),
     .venue_tvalid(venue_tvalid),
     .venue_tready(venue_tready),
     .live_slot(u_sequencer.slot && !walk_bus.sweep_take),

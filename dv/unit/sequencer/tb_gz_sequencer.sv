@@ -104,6 +104,7 @@ module tb_gz_sequencer;
       .clk(clk),
       .rst_n(rst_n),
       .enable(work_judged),
+      .time_ns(time_ns),
       .stored(stored_now),
       .live_slot(dut.slot && !walk_bus.sweep_take),
       .grant(queue_bus.pop_valid),
