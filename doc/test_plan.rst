@@ -225,9 +225,16 @@ asserts that no live slot is idle while an entry accepted at least the
 grant-stage latency of the Grant order section earlier is stored and not yet
 granted. A venue's entries are granted in arrival order, so such an entry
 exists exactly when the venue stores more entries than it stored within that
-latency. At the end of each run the checker prints its idle live slots and
-gives those left idle while such an entry waited as ``overdue_idle_slots`` on
-a FIGURES line, which must be zero. The unit testbench feeds the checker from
+latency. The checker judges such a slot only when the time input has risen in
+every cycle after the acceptance of the oldest entry stored and not yet
+granted, because the specification takes the slot out of the guarantee
+otherwise. The top-level testbench holds the time input through reset and
+initialization and raises it from the first cycle after, so in every
+top-level test but ``work_time_still`` each idle live slot is judged. At the
+end of each run the checker prints its idle live slots, and gives those left
+idle while such an entry waited as ``overdue_idle_slots`` and those of them it
+did not judge as ``unjudged_idle_slots`` on a FIGURES line. The unit
+testbench, whose time input rises in every cycle, feeds the checker from
 its own ingress model, checks the same rule against that model, and prints
 the count after each of its tests. Its test ``flood_key`` lands pool entries
 by hand, at cycles that the ingress would not give them, so there the idle
@@ -443,6 +450,13 @@ Ordering and fairness
    * - Stamp order across forward jumps of the time input past 2^15, 2^31
        and 2^47 ns (Grant order)
      - ``time_jumps``, ``time_jumps_montage``
+     -
+   * - A time input standing still for 199 cycles and for 5, while a higher
+       venue's lone head waits for a lower venue's later update of the same
+       stamp: every update is published once in its venue's order, and the
+       idle live slots are left unjudged by the work conservation checker
+       (Grant order)
+     - ``work_time_still``, ``work_time_still_montage``
      -
    * - Sweep slots and the credit earned in them (Slots and credits)
      - ``isolation_during_sweep``, unit ``sweep_credit`` and
