@@ -406,8 +406,8 @@ Findings
        the ingress.
      - ``a_work_conserving`` in every simulation, which judges each idle
        live slot except one whose oldest waiting entry was accepted before
-       a cycle in which the time input did not rise, and
-       ``sequencer/seq_work`` (see the README's proof table).
+       a cycle, up to the slot's own, in which the time input did not rise,
+       and ``sequencer/seq_work`` (see the README's proof table).
    * - R8-6
      - Found by the same review. With the time input standing still, equal
        keys go to the lower venue, so venue 8's lone head waited 400 cycles
@@ -416,8 +416,8 @@ Findings
      - Specification only. Work conservation is promised while the time
        input increases in every cycle, as Order and Isolation are, and a
        cycle in which it does not increase takes out of the guarantees the
-       entries accepted before it and the live slots in which the oldest
-       waiting entry is one of those.
+       entries accepted before it and the live slots from it on in which the
+       oldest waiting entry is one of those.
      - ``work_time_still`` on both builds: venue 14's lone head waits for
        venue 4's later update of the same stamp, and 5 live slots stay
        idle that ``a_work_conserving`` leaves unjudged, while every update

@@ -276,9 +276,10 @@ releasable, and because the cap grows by 256 for every releasable entry, it
 still has it when a full leaf FIFO delays the release.
 
 The sequencer guarantees the following while the time input increases in every
-cycle. A cycle in which it does not increase takes out of them every entry
-accepted before that cycle, and every live slot in which the oldest entry that
-is stored and not yet granted is one of those:
+cycle. A cycle in which it does not increase takes out of the guarantees every
+entry accepted before that cycle, and every live slot from that cycle on in
+which the oldest entry stored and not yet granted is one of those. The
+guarantees are:
 
 * Order. Among conforming venues, an entry with an earlier stamp is issued
   before one with a later stamp. Equal stamps go to the lower venue number.

@@ -229,8 +229,9 @@ latency. The checker judges such a slot only when the time input has risen in
 every cycle after the acceptance of the oldest entry stored and not yet
 granted, because the specification takes the slot out of the guarantee
 otherwise. The top-level testbench holds the time input through reset and
-initialization and raises it from the first cycle after, so in every
-top-level test but ``work_time_still`` each idle live slot is judged. At the
+initialization and raises it from the second cycle after, so in every
+top-level test but ``work_time_still`` each idle live slot in which such an
+entry waits is judged. At the
 end of each run the checker prints its idle live slots, and gives those left
 idle while such an entry waited as ``overdue_idle_slots`` and those of them it
 did not judge as ``unjudged_idle_slots`` on a FIGURES line. The unit
