@@ -34,17 +34,22 @@ if {[info exists ::env(RESULTS_DIR)] && [info exists ::env(PNR_SETTINGS_DIR)]} {
 }
 set consolidator_unit [expr {[info exists ::env(DESIGN_NAME)] && [dict exists $unit_port_times $::env(DESIGN_NAME)]}]
 
-# Time a consolidator unit's ports against one of its own registers
+# Time a laid-out unit's ports against one of its own registers
 # The router gives the virtual clock one latency for both corners, from the
 # fast corner's earliest arrival at the registers to the slow corner's latest
-# (113 to 210 ps in a sequencer tree, 199 to 450 ps in the quote table). An
-# output is then timed for setup against the fast corner's clock and for hold
-# against the slow corner's, and a unit with a deep tree loses that spread at
-# every output. A reference pin gives each corner the unit's own arrival, as
-# the registers of a neighbour on a balanced tree would see it. The feed
-# handler's units keep the virtual clock.
+# (113 to 210 ps in a sequencer tree, 199 to 450 ps in the quote table, 187
+# to 436 ps in the feed handler's window). An input is then launched at the
+# slow corner's latest arrival and an output captured at the fast corner's
+# earliest, so a unit with a deep tree loses that spread on every path
+# through a port, and a path from an input to an output of one unit needs a
+# hold delay of the whole spread. A reference pin gives each corner the
+# unit's own arrival, as the registers of a neighbour on a balanced tree
+# would see it. This holds for the units of both blocks; only the whole
+# block in synthesis, which has no clock tree, uses the virtual clock.
+set feed_unit [expr {[info exists ::env(RESULTS_DIR)] && [info exists ::env(DESIGN_NAME)]
+  && [string match gz_feed_* $::env(DESIGN_NAME)]}]
 set port_clock [list -clock port_clk]
-if {$consolidator_unit} {
+if {$consolidator_unit || $feed_unit} {
   set port_registers [all_registers -clock_pins]
   if {[llength $port_registers] > 0} {
     set port_clock [list -clock clk -reference_pin [lindex $port_registers 0]]
@@ -128,9 +133,9 @@ foreach {signal share} $port_shares {
     continue
   }
   if {[get_property [lindex $ports 0] direction] eq "input"} {
-    set_input_delay -max $share -clock port_clk $ports
+    set_input_delay -max $share {*}$port_clock $ports
   } else {
-    set_output_delay -max [expr {$clock_period - $clock_uncertainty - $share}] -clock port_clk $ports
+    set_output_delay -max [expr {$clock_period - $clock_uncertainty - $share}] {*}$port_clock $ports
   }
 }
 
@@ -141,9 +146,9 @@ foreach port_name {stream line_a line_b recovery} {
       continue
     }
     if {[get_property $ports direction] eq "input"} {
-      set_input_delay -max $head_data_share -clock port_clk $ports
+      set_input_delay -max $head_data_share {*}$port_clock $ports
     } else {
-      set_output_delay -max [expr {$clock_period - $clock_uncertainty - $head_data_share}] -clock port_clk $ports
+      set_output_delay -max [expr {$clock_period - $clock_uncertainty - $head_data_share}] {*}$port_clock $ports
     }
   }
 }
