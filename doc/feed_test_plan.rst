@@ -179,6 +179,18 @@ Frames and packets
        ``feed_throughput``, unit ``alignment``, ``single_and_full``,
        ``heartbeats`` and ``rate``
      -
+   * - Every message length from 6 to 64 bytes starting at each of the 8
+       byte offsets of an input word, alone in a packet and among several
+       messages, on line A, line B and the recovery input, in order and
+       through the window, with TKEEP, TDATA, count and time of each beat
+       exact (Packets and messages, Egress beats)
+     - ``feed_message_alignment``, which sends a layout that places every
+       length at every offset on line A alone, another on line B alone with
+       a VLAN tag, and one layout twice while both lines lose the even and
+       then the odd packets. The checker also requires each lost packet to
+       be answered by one frame of its own range, so that the recovery
+       input sees the same layout, and no number to be lost.
+     -
    * - Malformed packets (Packets and messages)
      - random mixes, unit ``malformed``
      - ``cp_malformed``
@@ -363,7 +375,11 @@ Egress, control and reset
      - ``cp_egress_full_backpressure``
    * - Latency and rate (Latency and rate)
      - ``feed_latency_a``, ``feed_latency_ab``, ``feed_latency_ba``,
-       ``feed_throughput``, ``feed_backlog_drain``
+       ``feed_latency_shapes_1`` (line A) and ``feed_latency_shapes_2``
+       (line B) with VLAN tags, IPv4 options of up to 40 bytes, padding
+       and no UDP checksum, ``feed_latency_back_to_back`` with one message
+       a frame back to back on both lines, ``feed_throughput``,
+       ``feed_backlog_drain``
      - ``cp_in_order_bypass``, ``cp_backlog_drain``
    * - Reset values, access types, WSTRB, address bits [1:0], SLVERR on
        unmapped and read-only addresses, and the capture register (Control
@@ -411,6 +427,21 @@ Egress, control and reset
        (receiver), ``reset_mid_traffic`` (frame buffer and core) and
        ``reset_mid`` (egress)
      - ``cp_first_cycle_frame``, ``cp_reset_mid_frame``
+   * - Reset in the cycle a message, gap or end-of-session beat is formed
+       or offered, with the egress ready and with it held, in the cycles of
+       a loss decision and of a request frame, with the request port ready
+       and with it held, and while the window holds messages (Reset)
+     - ``feed_reset_at_message_*``, ``feed_reset_at_gap_*``,
+       ``feed_reset_at_request_*`` and ``feed_reset_at_end_*``. Their seeds
+       move the reset one cycle a step: seeds 0 to 31 reset for one cycle
+       with the ports ready, 32 to 63 with a port held, and 64 to 127 do
+       the same with a reset of two cycles. After the reset, ``irq`` must
+       be low, and INTERRUPT_STATUS, EXPECTED, HIGHEST, WINDOW_PEAK and
+       every counter must read zero and STATUS only ENABLED, before a new
+       session starts that must be delivered whole with no stall. The
+       checker prints what the egress and request ports offered in the
+       cycle before each reset.
+     -
    * - A control-port access in the first cycle after reset (Reset)
      - ``feed_reset_mid_frame``, ``feed_reset_request_outstanding``,
        ``feed_reset_egress_full``, unit ``reset_mid_traffic`` (control unit)

@@ -33,6 +33,8 @@ class Trace:
         self.irq_edges = []
         self.snaps = {}
         self.resets = 0
+        self.reset_ports = []
+        self.before_reset = []
 
 
 def read_stimulus(path):
@@ -122,9 +124,14 @@ def read_observed(path):
                                     number_or_none(words[4]), words[5]))
             elif key == "SNAP":
                 trace.snaps.setdefault(words[1], {})[words[2]] = number_or_none(words[3])
+            elif key == "RESET_PORTS":
+                trace.reset_ports.append({"cycle": int(words[1]), "valid": words[2], "ready": words[3],
+                                          "kind": number_or_none(words[4]), "seq": number_or_none(words[5]),
+                                          "request_valid": words[6], "request_ready": words[7]})
             elif key == "RESET":
                 # What went before a reset is judged by the testbench alone
                 trace.resets += 1
+                trace.before_reset.append(trace.beats)
                 trace.beats = []
                 trace.requests = []
                 trace.answers = []
@@ -173,6 +180,9 @@ class Checker:
         if self.trace.snaps.get("before"):
             self.check_clear()
             self.trace.counters = self.trace.snaps["before"]
+        self.report_resets()
+        self.check_after_reset()
+        self.check_whole_answers()
         self.check_beats()
         self.check_loss_after_write()
         self.check_requests()
@@ -236,6 +246,46 @@ class Checker:
                       f"{span - len(backlog)} cycles without a beat")
         if backlog[0] > int(release) + 4:
             self.fail(f"first beat {backlog[0] - int(release)} cycles after the egress became ready")
+
+    # Where each reset landed: the beat offered in the cycle before it, and the last beats taken before it
+    def report_resets(self):
+        for ports, beats in zip(self.trace.reset_ports, self.trace.before_reset):
+            kinds = {fm.KIND_MESSAGE: "message", fm.KIND_GAP: "gap", fm.KIND_END: "end"}
+            offered = "nothing"
+            if ports["valid"] == "1":
+                offered = f"{kinds.get(ports['kind'], ports['kind'])} {ports['seq']} " \
+                          + ("taken" if ports["ready"] == "1" else "held")
+            last = {name: max((beat["valid"] for beat in beats if beat["kind"] == kind), default=None)
+                    for kind, name in kinds.items()}
+            print(f"reset after run cycle {ports['cycle']}: egress offered {offered}, request port "
+                  f"valid {ports['request_valid']} ready {ports['request_ready']}; {len(beats)} beats before it, "
+                  "last first valid by kind: " + ", ".join(f"{name} {cycle}" for name, cycle in last.items()))
+
+    # Counters read after a reset and before any new frame are all zero
+    def check_after_reset(self):
+        snap = self.trace.snaps.get("after_reset")
+        if snap is None:
+            if "AFTER_RESET" in self.expect["flags"]:
+                self.fail("counters after the reset were not read")
+            return
+        left = [f"{name} {value}" for name, value in snap.items() if value != 0]
+        if left:
+            self.fail("counters not zero after the reset: " + ", ".join(left[:8])
+                      + (f" and {len(left) - 8} more" if len(left) > 8 else ""))
+
+    # Ranges that the server must have answered with one frame each, so that
+    # an answer repeats the layout of the venue's packet
+    def check_whole_answers(self):
+        wanted = self.expect["flags"].get("WHOLE_ANSWERS")
+        if wanted is None:
+            return
+        answered = {(first, count) for _, _, first, count in self.trace.answers}
+        ranges = [tuple(int(part, 16) for part in word.split(":")) for word in wanted.split()]
+        missing = [f"{first}+{count}" for first, count in ranges if (first, count) not in answered]
+        print(f"whole answers: {len(ranges) - len(missing)} of {len(ranges)} lost packets answered as one frame")
+        if missing:
+            self.fail(f"{len(missing)} lost packets not answered as one frame of their own range: "
+                      + ", ".join(missing[:6]))
 
     # COUNTER_CLEAR with its strobe low changes nothing, and with it high clears every counter
     def check_clear(self):

@@ -23,6 +23,22 @@ LOSS_OFFSET = -60
 # Cycles from a frame's last beat by which its first message has been taken, the latency goal
 TAKEN_AFTER_FRAME = 24
 
+# Reset sweeps: the run cycle of seed 16's reset inside the 6-byte message
+# traffic, and the cycles from the model's estimate of the gap beat, the
+# request decision and the end-of-session beat to seed 16's reset. These
+# place seed 16 two cycles before the gap or end-of-session beat is first
+# valid and four cycles into the request frame, and the seeds reach 16
+# cycles either side. A held port is held from RESET_HOLD_LEAD cycles before
+# the earliest reset of its sweep.
+RESET_MESSAGE_AT = 700
+RESET_GAP_OFFSET = 19
+RESET_REQUEST_OFFSET = 26
+RESET_END_OFFSET = 8
+RESET_HOLD_LEAD = 2
+
+# Run cycles from a reset to the new session's first frame, after the checks of the block
+RESTART_AFTER = 3000
+
 
 def case(function):
     CASES[function.__name__] = function
@@ -847,6 +863,187 @@ def latency_ba(feed):
     latency_case(feed, [fm.INPUT_A, fm.INPUT_B], (5, 0))
 
 
+@case
+def latency_shapes(feed):
+    # Frames of mixed sizes and shapes (VLAN tag, IPv4 options up to 40
+    # bytes, Ethernet padding, no UDP checksum), spaced as in latency_a, on
+    # line A on odd seeds and line B on even ones
+    venue = Venue(feed, 1)
+    line = Line(feed, fm.INPUT_A if feed.seed % 2 else fm.INPUT_B)
+    sent = 0
+    while sent < 2500:
+        shape = random_shape(feed)
+        size = max(FRAME_OVERHEAD + 8, frame_size(feed) - 4 * shape.ip_options - shape.padding)
+        seq, payload = sized_packet(feed, venue, size)
+        sent += venue.next - seq
+        frame = line.send(payload, shape)
+        line.wait(frame.beats + 60)
+    finish(feed, venue, [line])
+    feed.clean = True
+    feed.latency_goal = 24
+
+
+@case
+def latency_back_to_back(feed):
+    # Frames of one message each, 6 to 64 bytes and of mixed shapes, sent back
+    # to back on both lines 3 cycles apart, so each frame's message is the
+    # only one that its frame adds to the egress queue
+    venue = Venue(feed, 1, (6, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B)
+    line_b.wait(3)
+    for _ in range(1500):
+        shape = random_shape(feed)
+        seq, payload = venue.packets(1, per_packet=1)[0]
+        line_a.send(payload, shape)
+        line_b.send(payload, shape)
+    finish(feed, venue, [line_a, line_b])
+    feed.clean = True
+    feed.latency_goal = 24
+
+
+def random_shape(feed):
+    """A good frame's shape: plain on most frames, else a VLAN tag, IPv4 options, padding or no UDP checksum."""
+    pick = feed.rng.random()
+    if pick < 0.4:
+        return fm.FrameShape()
+    if pick < 0.55:
+        return fm.FrameShape(vlan=True)
+    if pick < 0.75:
+        return fm.FrameShape(ip_options=feed.rng.randint(1, 10))
+    if pick < 0.85:
+        return fm.FrameShape(padding=feed.rng.randint(1, 20))
+    if pick < 0.95:
+        return fm.FrameShape(udp_checksum=False)
+    return fm.FrameShape(vlan=True, ip_options=10, udp_checksum=False)
+
+
+# Every message length at every byte offset of the input word
+MESSAGE_LENGTHS = range(fm.MIN_MESSAGE, fm.MAX_MESSAGE + 1)
+
+# Byte offset in a frame without a VLAN tag of the first message's first byte
+FIRST_MESSAGE_BYTE = FRAME_OVERHEAD + 2
+
+# Cycles that each line waits after a packet slot that both lines lose, so
+# that its request and answer are done before the next hole opens
+RECOVERY_SPACING = 700
+
+
+def placements(layout, first_byte):
+    """(length, byte offset in the word) of every message of a packet layout, a list of length lists."""
+    placed = set()
+    for lengths in layout:
+        offset = first_byte
+        for length in lengths:
+            placed.add((length, offset % 8))
+            offset += length + 2
+    return placed
+
+
+def covering_layout(feed, first_byte):
+    """Message lengths of packets that together place every length at every byte offset of a word."""
+    needed = {(length, offset) for length in MESSAGE_LENGTHS for offset in range(8)}
+    layout = []
+    lengths = []
+    used = 0
+    offset = first_byte % 8
+    while needed:
+        # Prefer a length still needed here whose next offset has the most left to place
+        here = [length for length in MESSAGE_LENGTHS if (length, offset) in needed] or list(MESSAGE_LENGTHS)
+        room = [length for length in here if used + 2 + length <= MAX_BODY]
+        if not room:
+            layout.append(lengths)
+            lengths = []
+            used = 0
+            offset = first_byte % 8
+            continue
+        ahead = {length: sum((other, (offset + length + 2) % 8) in needed for other in MESSAGE_LENGTHS)
+                 for length in room}
+        best = max(ahead.values())
+        length = feed.rng.choice([length for length in room if ahead[length] == best])
+        needed.discard((length, offset))
+        lengths.append(length)
+        used += 2 + length
+        offset = (offset + length + 2) % 8
+    layout.append(lengths)
+    assert placements(layout, first_byte) == {(length, offset) for length in MESSAGE_LENGTHS
+                                               for offset in range(8)}, "layout misses a placement"
+    return layout
+
+
+def layout_packets(feed, venue, layout):
+    """Payloads of packets with the given message lengths and the next numbers."""
+    payloads = []
+    for lengths in layout:
+        first = venue.next
+        messages = []
+        for length in lengths:
+            feed.messages[venue.next] = fm.message_bytes(venue.next, length)
+            messages.append(feed.messages[venue.next])
+            venue.next += 1
+        payloads.append((first, fm.packet(feed.session, first, messages)))
+    return payloads
+
+
+def align_lines(lines):
+    cycle = max(line.cycle for line in lines)
+    for line in lines:
+        line.cycle = cycle
+
+
+@case
+def message_alignment(feed):
+    # Each message length from 6 to 64 bytes starts at each of the 8 byte
+    # offsets of an input word, in packets of several messages: on line A
+    # alone, on line B alone with a VLAN tag, and in two rounds with the same
+    # layout in which both lines lose every other packet, the even ones in
+    # the first round and the odd ones in the second. The lost packets come
+    # back on the recovery input, each answered whole with the layout of the
+    # venue's packet, and the packets between them pass through the window.
+    # Every length also goes alone in a packet on each line.
+    venue = Venue(feed, 1 << 33, (6, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B)
+    lines = [line_a, line_b]
+    vlan = fm.FrameShape(vlan=True)
+
+    # Line A alone, then line B alone
+    for seq, payload in layout_packets(feed, venue, covering_layout(feed, FIRST_MESSAGE_BYTE)):
+        line_a.send(payload)
+    align_lines(lines)
+    for seq, payload in layout_packets(feed, venue, covering_layout(feed, FIRST_MESSAGE_BYTE + fm.VLAN_TAG)):
+        line_b.send(payload, vlan)
+    align_lines(lines)
+
+    # One message a packet
+    for length in MESSAGE_LENGTHS:
+        for line, shape in ((line_a, vlan if length % 2 else None), (line_b, None if length % 2 else vlan)):
+            venue.sizes = (length, length)
+            line.send(venue.packets(1, per_packet=1)[0][1], shape)
+            align_lines(lines)
+
+    # Both lines lose every other packet, which the server sends back
+    layout = covering_layout(feed, FIRST_MESSAGE_BYTE)
+    lost = []
+    for parity in (0, 1):
+        for index, (seq, payload) in enumerate(layout_packets(feed, venue, layout)):
+            if index % 2 == parity:
+                lost.append((seq, len(layout[index])))
+                for line in lines:
+                    line.wait(RECOVERY_SPACING)
+                continue
+            line_a.send(payload)
+            line_b.send(payload, gap=5)
+            align_lines(lines)
+    for line in lines:
+        line.wait(RECOVERY_SPACING)
+    finish(feed, venue, lines)
+
+    feed.server = {"mode": "prompt", "delay": 20, "per_packet": 200, "fraction": 100}
+    feed.flags["WHOLE_ANSWERS"] = " ".join(f"{seq:x}:{count:x}" for seq, count in lost)
+    feed.extra_rules = [("LOST", "eq", 0), ("RECOVERED", "eq", sum(count for _, count in lost))]
+
+
 # Registers at the top level
 def read(feed, address, value, mask=0xFFFFFFFF, response=fm.OKAY, tag="-", cycle=-1):
     feed.op("READ", address, value, mask, response, tag=tag, cycle=cycle)
@@ -1248,6 +1445,130 @@ def reset_egress_full(feed):
     feed.egress = ("window", 50, at + 10)
     reset_case(feed, at, 1)
     second_phase(feed, venue, at + 400)
+
+
+# Resets in the cycle an egress beat is formed or offered
+def restart_after_reset(feed, venue, at, length):
+    """Reset at run cycle at, check that nothing of the run before it is left, then send a new session.
+
+    The write in the first cycle after the reset unmasks every interrupt, so a
+    status bit left over from before the reset would raise irq.
+    """
+    feed.op("RESET", length, fm.INTERRUPT_MASK, 0x1F, cycle=at)
+    feed.split = "reset"
+    feed.phase = 1
+    feed.frames = [frame for frame in feed.frames if frame.cycle <= at]
+    for index, frame in enumerate(feed.frames):
+        frame.index = index
+
+    # Read the block before the new session's first frame
+    feed.op("IRQ", 0)
+    read(feed, fm.INTERRUPT_STATUS, 0, tag="after_reset")
+    read(feed, fm.STATUS, 0x1, mask=0x1F, tag="after_reset")
+    read(feed, fm.EXPECTED_LO, 0, tag="after_reset")
+    read(feed, fm.HIGHEST_LO, 0, tag="after_reset")
+    read(feed, fm.WINDOW_PEAK, 0, tag="after_reset")
+    feed.op("COUNTERS", tag="after_reset")
+    feed.flags["AFTER_RESET"] = "1"
+    second_phase(feed, venue, at + RESTART_AFTER)
+    feed.clean = True
+
+
+def reset_sweep(feed):
+    """Cycles from the estimate to the reset, the reset's length, and whether a port is held.
+
+    Seeds 0 to 31 reset for one cycle with the ports ready, 32 to 63 with a
+    port held, and 64 to 127 do the same with a reset of two cycles.
+    """
+    return feed.seed % 32 - 16, 1 + feed.seed // 64 % 2, feed.seed // 32 % 2 == 1
+
+
+@case
+def reset_at_message(feed):
+    # Lines A and B carry 6-byte messages, one to a word, so the drain forms
+    # and offers a message beat in nearly every cycle. The seed moves the
+    # reset one cycle a step. From seed 32 on, the egress is held from
+    # RESET_HOLD_LEAD cycles before the earliest reset, so the reset lands
+    # while the egress FIFO fills behind a held beat and once it is full.
+    feed.rng = random.Random("reset_at_message")
+    venue = Venue(feed, 20000, (6, 6))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B)
+    stream(feed, venue, 1500, [line_a, line_b], skew=(0, 9), per_packet=182)
+    offset, length, held = reset_sweep(feed)
+    at = RESET_MESSAGE_AT + offset
+    if held:
+        feed.egress = ("window", RESET_MESSAGE_AT - 16 - RESET_HOLD_LEAD, at + 50)
+    restart_after_reset(feed, venue, at, length)
+
+
+def hole_then_reset(feed, recovery):
+    """Twelve packets of which both lines lose the sixth; the venue, and the end of line A's frame after the hole."""
+    feed.rng = random.Random(feed.name)
+    venue = Venue(feed, 7000, (6, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B, FIRST_CYCLE + 5)
+    payloads = venue.packets(120, per_packet=10)
+    ends = lose_on_both(feed, [line_a, line_b], payloads, {5})
+    feed.recovery_enable = recovery
+    return venue, ends[6]
+
+
+@case
+def reset_at_gap(feed):
+    # Recovery is off, so the hole is declared lost AB_WAIT into the stall,
+    # while the window holds the numbers after it. The seed moves the reset
+    # one cycle a step across the loss decision and the gap beat, with the
+    # egress held from RESET_HOLD_LEAD cycles before the earliest reset from
+    # seed 32 on. AB_WAIT lets every line frame end before the loss.
+    venue, reveal_end = hole_then_reset(feed, recovery=False)
+    feed.ab_wait = 2000
+    offset, length, held = reset_sweep(feed)
+    estimate = reveal_end + feed.ab_wait // feed.time_step + RESET_GAP_OFFSET
+    at = estimate + offset
+    if held:
+        feed.egress = ("window", estimate - 16 - RESET_HOLD_LEAD, at + 50)
+    restart_after_reset(feed, venue, at, length)
+
+
+@case
+def reset_at_request(feed):
+    # Recovery is on and the server never answers. The seed moves the reset
+    # one cycle a step from before the request decision to the end of the
+    # request frame, with the window holding the numbers after the hole. From
+    # seed 32 on, the request port holds TREADY low instead of the egress,
+    # which has nothing to offer in a stall, so the frame's first beat waits.
+    venue, reveal_end = hole_then_reset(feed, recovery=True)
+    feed.server = {"mode": "never", "delay": 0, "per_packet": 0, "fraction": 0}
+    offset, length, held = reset_sweep(feed)
+    estimate = reveal_end + feed.ab_wait // feed.time_step + RESET_REQUEST_OFFSET
+    at = estimate + offset
+    if held:
+        feed.request_ready = ("window", estimate - 16 - RESET_HOLD_LEAD, at + 50)
+    restart_after_reset(feed, venue, at, length)
+
+
+@case
+def reset_at_end(feed):
+    # The session ends in order and the seed moves the reset one cycle a step
+    # across the end-of-session beat, with the egress held from
+    # RESET_HOLD_LEAD cycles before the earliest reset from seed 32 on. The
+    # end of session follows the last messages by 200 cycles, so that the
+    # held beat is the end-of-session beat.
+    feed.rng = random.Random("reset_at_end")
+    venue = Venue(feed, 9000, (6, 64))
+    line_a = Line(feed, fm.INPUT_A)
+    line_b = Line(feed, fm.INPUT_B)
+    stream(feed, venue, 100, [line_a, line_b], skew=(0, 5), per_packet=10)
+    finish(feed, venue, [line_a, line_b], gap=200)
+    end_frame = next(frame for frame in feed.frames[::-1] if frame.source == fm.INPUT_A)
+    offset, length, held = reset_sweep(feed)
+    estimate = end_frame.cycle + end_frame.beats + RESET_END_OFFSET
+    at = estimate + offset
+    if held:
+        feed.egress = ("window", estimate - 16 - RESET_HOLD_LEAD, at + 50)
+    after = Venue(feed, venue.next + 100, (6, 64))
+    restart_after_reset(feed, after, at, length)
 
 
 # Enable and disable

@@ -954,6 +954,10 @@ module tb_feed;
     axil_busy = 1'b1;
     @(negedge clk);
     tb_note($sformatf("reset for %0d cycles at run cycle %0d", length, run_cycle));
+
+    // Record what the egress and request ports offer in the last cycle before the reset
+    $fdisplay(observed_fd, "RESET_PORTS %0d %b %b %0d %h %b %b", run_cycle, egress_tvalid, egress_tready,
+              egress_tuser[1:0], egress_tuser[67:4], request_tvalid, request_tready);
     phase++;
     hold_reset = 1'b1;
     running = 1'b0;
