@@ -48,6 +48,7 @@ module gz_feed_arbiter #(
   seq_t expected_q;
 
   // Head compares against registered values
+  logic [NUM_INPUTS-1:0] message_kind;
   logic [NUM_INPUTS-1:0] message_head;
   logic [NUM_INPUTS-1:0] below_expected;
   logic [NUM_INPUTS-1:0] below_plus;
@@ -134,20 +135,21 @@ module gz_feed_arbiter #(
       number[index] = head[index].sequence_number;
       number_plus[index] = number[index] + 1'b1;
       slot[index] = number[index][SLOT_W-1:0];
-      message_head[index] = head_valid[index] && head[index].kind == EVENT_MESSAGE;
-      below_expected[index] = number[index] < window.expected;
-      below_plus[index] = number[index] < window.expected_plus;
-      below_limit[index] = number[index] < window.expected_limit;
-      below_plus_limit[index] = number[index] < window.expected_plus_limit;
+      message_kind[index] = head[index].kind == EVENT_MESSAGE;
+      message_head[index] = head_valid[index] && message_kind[index];
+      below_expected[index] = sequence_below(number[index], window.expected);
+      below_plus[index] = sequence_below(number[index], window.expected_plus);
+      below_limit[index] = sequence_below(number[index], window.expected_limit);
+      below_plus_limit[index] = sequence_below(number[index], window.expected_plus_limit);
       at_expected[index] = number[index] == window.expected;
       at_plus[index] = number[index] == window.expected_plus;
-      past_end[index] = end_known_q && number[index] >= end_sequence_q;
+      past_end[index] = end_known_q && !sequence_below(number[index], end_sequence_q);
       slot_at_expected[index] = window.expected_slots[slot[index]];
       slot_present[index] = window.present_landing[slot[index]];
       slot_decode[index] = '0;
       slot_decode[index][slot[index]] = 1'b1;
       raise_value[index] = (head[index].kind == EVENT_MESSAGE) ? number_plus[index] : number[index];
-      raises_highest[index] = raise_value[index] > highest_q;
+      raises_highest[index] = sequence_below(highest_q, raise_value[index]);
     end
   end
 
@@ -156,8 +158,8 @@ module gz_feed_arbiter #(
     for (int index = 0; index < NUM_INPUTS; index++) begin
       for (int other = 0; other < NUM_INPUTS; other++) begin
         same[index][other] = number[index] == number[other];
-        not_above[index][other] = number[index] <= number[other];
-        raise_not_below[index][other] = raise_value[index] >= raise_value[other];
+        not_above[index][other] = !sequence_below(number[other], number[index]);
+        raise_not_below[index][other] = !sequence_below(raise_value[index], raise_value[other]);
       end
     end
   end
@@ -340,6 +342,9 @@ module gz_feed_arbiter #(
   // waiting head at n. The window uses the values of the cycle before its
   // commit, so a message head that was not there then holds the commit for
   // a cycle. No number is compared for it, which keeps it off the commit path.
+  // An empty stream shows no message kind, so the arrival is found from the
+  // kind without the valid, which reaches the arbiter too late to pass on to
+  // the window in the same cycle.
   always_comb begin
     head_at_expected = 1'b0;
     head_arrived = 1'b0;
@@ -348,7 +353,7 @@ module gz_feed_arbiter #(
       if (waiting[index] && at_expected[index]) begin
         head_at_expected = 1'b1;
       end
-      if (live && message_head[index] && !kept_q[index]) begin
+      if (live && message_kind[index] && !kept_q[index]) begin
         head_arrived = 1'b1;
       end
     end

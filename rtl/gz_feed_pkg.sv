@@ -81,6 +81,23 @@ package gz_feed_pkg;
     return result;
   endfunction
 
+  // Compare sequence numbers as a log-depth tree of less and equal flags
+  // Written out because synthesis builds a plain 64-bit less-than as a ripple
+  // chain, which leaves the arbiter too little of its share between ports.
+  function automatic logic sequence_below(input seq_t first, input seq_t second);
+    seq_t less;
+    seq_t same;
+    less = ~first & second;
+    same = ~(first ^ second);
+    for (int span = 1; span < SEQ_W; span *= 2) begin
+      for (int low = 0; low + span < SEQ_W; low += 2 * span) begin
+        less[low] = less[low+span] | (same[low+span] & less[low]);
+        same[low] = same[low+span] & same[low];
+      end
+    end
+    return less[0];
+  endfunction
+
   // Add one by 16-bit parts
   // A part steps when every part below it is all ones, so no carry ripples
   // through more than 16 bits.
@@ -150,10 +167,12 @@ package gz_feed_pkg;
   } frame_end_t;
 
   // Stream event from a splitter
+  // A stream head reads EVENT_NONE while its queue is empty.
   typedef enum logic [1:0] {
     EVENT_MESSAGE,
     EVENT_HEARTBEAT,
-    EVENT_END_OF_SESSION
+    EVENT_END_OF_SESSION,
+    EVENT_NONE
   } event_kind_e;
 
   typedef struct packed {

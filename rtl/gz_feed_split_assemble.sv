@@ -55,14 +55,17 @@ module gz_feed_split_assemble #(
   logic [QUEUE_W-1:0] read_pointer;
   logic pop;
 
-  // Front entry's kind and number in registers
+  // Front entry's kind, number and length in registers
   event_kind_e head_kind;
   seq_t head_sequence;
+  length_t head_length;
   logic [QUEUE_W-1:0] second_pointer;
   event_kind_e stay_kind;
   seq_t stay_sequence;
+  length_t stay_length;
   event_kind_e step_kind;
   seq_t step_sequence;
+  length_t step_length;
 
   // Rotate each record's first data byte to lane 0
   assign continue_lanes = lanes_t'({word, word} >> {continue_rotate, 3'b000});
@@ -115,6 +118,7 @@ module gz_feed_split_assemble #(
     head = queue[read_pointer];
     head.kind = head_kind;
     head.sequence_number = head_sequence;
+    head.length = head_length;
   end
 
   always_ff @(posedge clk) begin
@@ -139,20 +143,35 @@ module gz_feed_split_assemble #(
     end
   end
 
-  // Refill the front kind and number in the cycle of each pop
+  // Refill the front kind, number and length in the cycle of each pop
   // The arbiter compares the head with E and with the other heads, so the
-  // kind and number that it reads come straight from flops. The late pop only
-  // picks between two values prepared from the fill. The payload is still
-  // read through the pointer, because it feeds only the window's write data.
+  // kind and number that it reads come straight from flops. The length is
+  // timed with them at the port, so it is refilled the same way. The late pop
+  // only picks between two values prepared from the fill. The message bytes
+  // and receive time are still read through the pointer, because they feed
+  // only the window's write data.
+  // The kind turns to EVENT_NONE whenever the queue empties, so that the
+  // arbiter can tell an arriving message from the kind alone, at the early
+  // time of the head, instead of waiting for the valid.
   assign second_pointer = read_pointer + 1'b1;
-  assign stay_kind = (fill == '0) ? push_kind : head_kind;
+  assign stay_kind = (fill != '0) ? head_kind : push ? push_kind : EVENT_NONE;
   assign stay_sequence = (fill == '0) ? push_sequence : head_sequence;
-  assign step_kind = (fill == FILL_W'(1)) ? push_kind : queue[second_pointer].kind;
+  assign step_kind = (fill != FILL_W'(1)) ? queue[second_pointer].kind : push ? push_kind : EVENT_NONE;
   assign step_sequence = (fill == FILL_W'(1)) ? push_sequence : queue[second_pointer].sequence_number;
+  assign stay_length = (fill == '0) ? push_length : head_length;
+  assign step_length = (fill == FILL_W'(1)) ? push_length : queue[second_pointer].length;
 
   always_ff @(posedge clk) begin
-    head_kind <= pop ? step_kind : stay_kind;
+    if (!rst_n || clear) begin
+      head_kind <= EVENT_NONE;
+    end else begin
+      head_kind <= pop ? step_kind : stay_kind;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     head_sequence <= pop ? step_sequence : stay_sequence;
+    head_length   <= pop ? step_length : stay_length;
   end
 
 endmodule

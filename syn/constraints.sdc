@@ -101,9 +101,9 @@ set config_bus_shares {
 }
 
 # Give the stream head's message bytes and receive time a time of their own
-# A splitter reads them through its queue pointer, while the kind and number
-# of the head come from registers, and the arbiter only passes the bytes on to
-# the window, so the low 576 bits of the head are due later.
+# A splitter reads them through its queue pointer, while the kind, number and
+# length of the head come from registers, and the arbiter only passes the bytes
+# on to the window, so the low 576 bits of the head are due later.
 set head_data_bits 576
 set head_data_share 1280
 

@@ -10,6 +10,7 @@ module gz_feed_arbiter_chk #(
     // Heads
     input logic [gz_feed_pkg::NUM_INPUTS-1:0] head_valid,
     input logic [gz_feed_pkg::NUM_INPUTS-1:0] head_ready,
+    input logic [gz_feed_pkg::NUM_INPUTS-1:0] message_kind,
     input logic [gz_feed_pkg::NUM_INPUTS-1:0] taken,
     input logic [gz_feed_pkg::NUM_INPUTS-1:0] duplicate,
     input logic [gz_feed_pkg::NUM_INPUTS-1:0] held,
@@ -35,6 +36,13 @@ module gz_feed_arbiter_chk #(
   int unsigned failures;
 
   initial failures = 0;
+
+  a_message_kind_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) enable |-> (message_kind & ~head_valid) == '0)
+  else begin
+    failures++;
+    $error("message kind on an empty stream");
+  end
 
   a_one_take :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken) && (take_valid == |taken))
@@ -153,6 +161,7 @@ bind gz_feed_arbiter gz_feed_arbiter_chk #(
     .enable(config_bus.settings.enable),
     .head_valid(head_valid),
     .head_ready(head_ready),
+    .message_kind(message_kind),
     .taken(taken),
     .duplicate(duplicate),
     .held(held),

@@ -121,6 +121,14 @@ module gz_feed_split_chk #(
     $error("stream head changed or withdrawn before ready");
   end
 
+  a_head_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      enable && !stream_valid |-> stream_head.kind == EVENT_NONE)
+  else begin
+    failures++;
+    $error("empty stream head of kind %0d", stream_head.kind);
+  end
+
   a_head_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       stream_valid && stream_head.kind == EVENT_MESSAGE |->

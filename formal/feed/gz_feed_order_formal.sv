@@ -157,7 +157,15 @@ module gz_feed_order_formal #(
     assign head_valid[index] = enable && (waiting[index] || offer[index]);
     assign head[index] = waiting[index] ? head_before[index] : offered;
     assign stream_bus[index].valid = head_valid[index];
-    assign stream_bus[index].head = head[index];
+
+    // Show an empty stream as a splitter does
+    always_comb begin
+      stream_bus[index].head = head[index];
+      if (!head_valid[index]) begin
+        stream_bus[index].head.kind = EVENT_NONE;
+      end
+    end
+
     assign ready_all[index] = stream_bus[index].ready;
 
     always_ff @(posedge clk) begin

@@ -240,11 +240,13 @@ module tb_gz_feed_core;
     for (int index = 0; index < STREAMS; index++) begin
       if (!rst_n) begin
         head_valid[index] <= 1'b0;
+        head[index].kind <= EVENT_NONE;
       end else if (pending[index].size() > 0 && pending[index][0].at <= cycle + 1) begin
         head_valid[index] <= 1'b1;
         head[index] <= pending[index][0].event_data;
       end else begin
         head_valid[index] <= 1'b0;
+        head[index].kind <= EVENT_NONE;
       end
     end
   end
