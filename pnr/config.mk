@@ -52,20 +52,21 @@ export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)macro_place.tcl
 # and the quote table moved later between the repair after the clock tree and
 # the routed design, so at 20 ps their output ports and register-file data
 # pins missed hold by up to 26 ps. Hold is repaired to 70 ps in the publisher.
-# The feed handler's window and frame buffer have the same register-file
-# inputs and outputs and still time their ports against the virtual clock, so
-# they keep 60 ps.
 # Hold is repaired to 40 ps in the quote table, whose ports follow one of its
 # own register-file clocks. Endpoints that a repair left near the margin lost
 # up to 35 ps of hold by the routed design, from wires shorter than estimated
 # and a shift of the clock tree. A larger margin pads the row outputs past
 # their share of the period, and at 60 ps they missed setup at WC by up to
 # 22.5 ps.
+# The feed handler's window and frame buffer have the same register-file
+# inputs and outputs, and their ports also follow one of their own registers,
+# so they are repaired to 40 ps too. At 60 ps the hold buffers on the window's
+# late take_entry inputs made it miss setup at WC by 2.2 ps.
 # Every other consolidator unit repairs hold to 10 ps, because the routed
 # design lost up to 5 ps of the hold slack that a repair with no margin left,
 # which took an input of the nbbo consolidation and of the montage compaction
-# below zero at BC. The feed handler's units, whose ports follow the virtual
-# clock, keep their own settings.
+# below zero at BC. The feed handler's other units repair hold with no
+# margin.
 ifeq ($(filter gz_feed_%,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 10
 endif
@@ -94,7 +95,7 @@ export CORE_UTILIZATION = 25
 export HOLD_SLACK_MARGIN = 40
 else ifneq ($(filter $(FEED_MACRO_UNITS),$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 30
-export HOLD_SLACK_MARGIN = 60
+export HOLD_SLACK_MARGIN = 40
 else
 export CORE_UTILIZATION = 45
 endif
