@@ -37,22 +37,28 @@ module gz_feed_arbiter_chk #(
 
   initial failures = 0;
 
+  // Each property is disabled on the sampled rst_n. The current value, which
+  // disable iff reads, is already high at the edge that ends a reset and
+  // would let that edge judge the reset cycle.
+
   a_message_kind_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) enable |-> (message_kind & ~head_valid) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      enable |-> (message_kind & ~head_valid) == '0)
   else begin
     failures++;
     $error("message kind on an empty stream");
   end
 
   a_one_take :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(taken) && (take_valid == |taken))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $onehot0(taken) && (take_valid == |taken))
   else begin
     failures++;
     $error("more than one message taken in a cycle");
   end
 
   a_take_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       take_valid |-> take_sequence >= expected_next && take_sequence < expected_next_limit)
   else begin
     failures++;
@@ -61,7 +67,7 @@ module gz_feed_arbiter_chk #(
   end
 
   a_limit_is_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       started && !hold |-> expected_next_limit == expected_next + seq_t'(WINDOW))
   else begin
     failures++;
@@ -69,7 +75,7 @@ module gz_feed_arbiter_chk #(
   end
 
   a_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       enable && started && hold |-> !take_valid && duplicate == '0 && held == '0 && head_ready == '0)
   else begin
     failures++;
@@ -78,7 +84,7 @@ module gz_feed_arbiter_chk #(
 
   // A held commit waits at most once for each input only while no head leaves
   a_frozen_heads_stay :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       enable && started && hold |=> !(enable && hold) || ($past(
       head_valid
   ) & ~head_valid) == '0)
@@ -88,63 +94,69 @@ module gz_feed_arbiter_chk #(
   end
 
   a_highest_not_below_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) started |-> highest >= expected)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) started |-> highest >= expected)
   else begin
     failures++;
     $error("H %0d below E %0d", highest, expected);
   end
 
   a_no_take_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |-> !take_valid && taken == '0 && duplicate == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !enable |-> !take_valid && taken == '0 && duplicate == '0)
   else begin
     failures++;
     $error("message taken or counted while disabled");
   end
 
   a_no_take_before_start :
-  assert property (@(posedge clk) disable iff (!rst_n) !started |-> !take_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !started |-> !take_valid)
   else begin
     failures++;
     $error("message taken before the start");
   end
 
   a_taken_has_head :
-  assert property (@(posedge clk) disable iff (!rst_n) ((taken | duplicate) & ~(head_valid & head_ready)) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      ((taken | duplicate) & ~(head_valid & head_ready)) == '0)
   else begin
     failures++;
     $error("take or drop without a head handshake");
   end
 
   a_take_or_drop :
-  assert property (@(posedge clk) disable iff (!rst_n) (taken & duplicate) == '0 && (held & head_ready) == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (taken & duplicate) == '0 && (held & head_ready) == '0)
   else begin
     failures++;
     $error("a head both taken and dropped, or held and accepted");
   end
 
   a_held_raises_highest :
-  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> highest > held_sequence)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      held_valid |-> highest > held_sequence)
   else begin
     failures++;
     $error("held message %0d not below H %0d", held_sequence, highest);
   end
 
   a_end_not_below_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) started && end_valid |-> expected <= end_sequence)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      started && end_valid |-> expected <= end_sequence)
   else begin
     failures++;
     $error("E %0d passed the end number %0d", expected, end_sequence);
   end
 
   a_take_below_end :
-  assert property (@(posedge clk) disable iff (!rst_n) take_valid && end_valid |-> take_sequence < end_sequence)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      take_valid && end_valid |-> take_sequence < end_sequence)
   else begin
     failures++;
     $error("message %0d taken at or above the end number", take_sequence);
   end
 
   a_no_message_beside_end :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       end_seen |-> !take_valid && duplicate == '0 && held == '0)
   else begin
     failures++;

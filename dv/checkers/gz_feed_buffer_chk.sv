@@ -95,9 +95,13 @@ module gz_feed_buffer_chk #(
     end
   end
 
+  // Each property is disabled on the sampled rst_n. The current value, which
+  // disable iff reads, is already high at the edge that ends a reset and
+  // would let that edge judge the reset cycle.
+
   // Storage stays inside the RAM and the frame's reservation
   a_write_room :
-  assert property (@(posedge clk) disable iff (!rst_n) store |-> (used < CAPACITY)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) store |-> (used < CAPACITY)
       && ((write_pointer - shadow_start) < POINTER_W'(LARGEST_FRAME_WORDS)))
   else begin
     failures++;
@@ -105,14 +109,15 @@ module gz_feed_buffer_chk #(
   end
 
   a_used_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) used <= CAPACITY)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) used <= CAPACITY)
   else begin
     failures++;
     $error("%0d words used", used);
   end
 
   a_release_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) release_frame |-> (release_to - release_pointer)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      release_frame |-> (release_to - release_pointer)
       <= used)
   else begin
     failures++;
@@ -121,7 +126,7 @@ module gz_feed_buffer_chk #(
 
   // Descriptor queue
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_write |-> queued < HELD_W'(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) queue_write |-> queued < HELD_W'(
       FRAME_DESCRIPTORS))
   else begin
     failures++;
@@ -129,14 +134,14 @@ module gz_feed_buffer_chk #(
   end
 
   a_queue_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch |-> queued != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) fetch |-> queued != '0)
   else begin
     failures++;
     $error("descriptor read from an empty queue");
   end
 
   a_queue_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_write && fetch |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) queue_write && fetch |->
       queue_write_index != queue_read_index)
   else begin
     failures++;
@@ -144,7 +149,8 @@ module gz_feed_buffer_chk #(
   end
 
   a_held_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) (frames_held <= HELD_W'(FRAME_DESCRIPTORS))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (frames_held <= HELD_W'(FRAME_DESCRIPTORS))
       && (queued <= frames_held))
   else begin
     failures++;
@@ -152,7 +158,8 @@ module gz_feed_buffer_chk #(
   end
 
   a_no_room_at_last :
-  assert property (@(posedge clk) disable iff (!rst_n) no_room |-> word_valid && word_last)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      no_room |-> word_valid && word_last)
   else begin
     failures++;
     $error("no_room away from a last word");
@@ -160,14 +167,14 @@ module gz_feed_buffer_chk #(
 
   // Reads touch only the words of good frames, never the word being written
   a_read_good_word :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> good_word[read_address])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) issue |-> good_word[read_address])
   else begin
     failures++;
     $error("read of word %0d, which no good frame holds", read_address);
   end
 
   a_read_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) issue && store |->
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) issue && store |->
       read_address != write_pointer[ADDRESS_W-1:0])
   else begin
     failures++;
@@ -176,7 +183,8 @@ module gz_feed_buffer_chk #(
 
   // Payload handshake
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> !enable || (valid
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      valid && !ready |=> !enable || (valid
       && $stable(
       data
   ) && $stable(
@@ -196,14 +204,14 @@ module gz_feed_buffer_chk #(
   end
 
   a_payload_first :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> first == !payload_open)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) valid |-> first == !payload_open)
   else begin
     failures++;
     $error("payload first %0b with a frame %0s", first, payload_open ? "open" : "closed");
   end
 
   a_payload_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) valid |-> enable)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) valid |-> enable)
   else begin
     failures++;
     $error("payload presented while disabled");
@@ -289,7 +297,7 @@ module gz_feed_buffer_chk #(
   end
 
   a_payload_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && ready |-> expected_valid
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) valid && ready |-> expected_valid
       && (data === expected_word.data) && (first == expected_word.first)
       && (last == expected_word.last))
   else begin
@@ -300,7 +308,8 @@ module gz_feed_buffer_chk #(
   end
 
   a_payload_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && ready && first |-> expected_valid
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      valid && ready && first |-> expected_valid
       && (offset == expected_word.offset) && (payload_bytes == expected_word.payload_bytes)
       && (receive_time == expected_word.receive_time))
   else begin

@@ -185,13 +185,18 @@ module gz_feed_cover_chk #(
     end
   end
 
-  // Packets
-  cp_malformed : cover property (@(posedge clk) disable iff (!rst_n) malformed != '0);
+  // Each cover point is disabled on the sampled rst_n. The current value,
+  // which disable iff reads, is already high at the edge that ends a reset
+  // and would let that edge count the reset cycle.
 
-  cp_skipped : cover property (@(posedge clk) disable iff (!rst_n) skipped != '0);
+  // Packets
+  cp_malformed : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) malformed != '0);
+
+  cp_skipped : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) skipped != '0);
 
   cp_skip_after_end :
-  cover property (@(posedge clk) disable iff (!rst_n) status_bus.ended && (skipped != '0));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_bus.ended && (skipped != '0));
 
   // Stream heads by kind and input
   logic [INPUTS-1:0] head_message;
@@ -250,14 +255,14 @@ module gz_feed_cover_chk #(
         && taken[line] && duplicate[INPUT_RECOVERY];
   end
 
-  cp_ab_same_message : cover property (@(posedge clk) disable iff (!rst_n) ab_same);
+  cp_ab_same_message : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) ab_same);
 
   cp_ab_duplicate_same_cycle :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       ab_same && taken[INPUT_A] && duplicate[INPUT_B]);
 
   cp_line_recovery_same_message :
-  cover property (@(posedge clk) disable iff (!rst_n) line_recovery_same != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) line_recovery_same != '0);
 
   // Duplicates below E' and inside the window
   logic [INPUTS-1:0] duplicate_behind;
@@ -271,10 +276,11 @@ module gz_feed_cover_chk #(
         && (stream_sequence[source] - expected_next < seq_t'(WINDOW));
   end
 
-  cp_duplicate_behind : cover property (@(posedge clk) disable iff (!rst_n) duplicate_behind != '0);
+  cp_duplicate_behind : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      duplicate_behind != '0);
 
   cp_duplicate_in_window :
-  cover property (@(posedge clk) disable iff (!rst_n) duplicate_held != '0);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) duplicate_held != '0);
 
   // Keep the end of the last gap beat
   logic push;
@@ -304,7 +310,7 @@ module gz_feed_cover_chk #(
   // An answer wholly below E is skipped by the splitter and never reaches the
   // arbiter, so the skip counts here as well as a message dropped below E'.
   cp_answer_after_loss :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       last_gap_valid && (skipped[INPUT_RECOVERY] || duplicate_behind[INPUT_RECOVERY]));
 
   // Record the end number from the first end of session on a line
@@ -327,11 +333,12 @@ module gz_feed_cover_chk #(
         && (stream_sequence[source] >= end_number);
   end
 
-  cp_duplicate_past_end : cover property (@(posedge clk) disable iff (!rst_n) past_end != '0);
+  cp_duplicate_past_end : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      past_end != '0);
 
   // An end of session below H moves the end number up to H
   cp_end_raised :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       end_push && end_known && (beat.user.sequence_number != end_number));
 
   // Start
@@ -348,17 +355,17 @@ module gz_feed_cover_chk #(
   end
 
   cp_start_from_start_seq :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       started && !started_before && (config_bus.settings.start_sequence != '0));
 
   cp_start_both_lines :
-  cover property (@(posedge clk) disable iff (!rst_n) started_now && both_heads_before);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) started_now && both_heads_before);
 
   cp_start_b_lower :
-  cover property (@(posedge clk) disable iff (!rst_n) started_now && b_lower_before);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) started_now && b_lower_before);
 
   cp_recovery_before_start :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       enable && !started && stream_valid[INPUT_RECOVERY] && stream_ready[INPUT_RECOVERY]);
 
   // Takes straight to the drain and into the window
@@ -383,11 +390,12 @@ module gz_feed_cover_chk #(
   end
 
   cp_in_order_bypass :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       bypass_watch && message_push && (beat.user.sequence_number == bypass_sequence));
 
   cp_take_into_window :
-  cover property (@(posedge clk) disable iff (!rst_n) take && (take_sequence > expected_next));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      take && (take_sequence > expected_next));
 
   // Window and drain
   localparam int BACKLOG_RUN = 16;
@@ -405,10 +413,11 @@ module gz_feed_cover_chk #(
   end
 
   cp_window_full :
-  cover property (@(posedge clk) disable iff (!rst_n) int'(status_bus.occupancy) >= WINDOW - 1);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      int'(status_bus.occupancy) >= WINDOW - 1);
 
   cp_backlog_drain :
-  cover property (@(posedge clk) disable iff (!rst_n) backlog_run == RUN_W'(BACKLOG_RUN));
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n)) backlog_run == RUN_W'(BACKLOG_RUN));
 
   // Beats between the window and the port
   // The count follows pushes and departures, so it does not depend on how
@@ -426,11 +435,11 @@ module gz_feed_cover_chk #(
   end
 
   cp_egress_full_backpressure :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       egress_stalled && (egress_held >= HELD_W'(EGRESS_DEPTH)));
 
   cp_backpressure_no_room :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       egress_stalled && ((frame_done & no_room) != '0));
 
   // Gap beats
@@ -444,13 +453,13 @@ module gz_feed_cover_chk #(
     end
   end
 
-  cp_gap_beat : cover property (@(posedge clk) disable iff (!rst_n) gap_push);
+  cp_gap_beat : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) gap_push);
 
   cp_gap_split :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       gap_push && max_gap_before && (beat.user.sequence_number == last_gap_end));
 
-  cp_end_of_session_beat : cover property (@(posedge clk) disable iff (!rst_n) end_push);
+  cp_end_of_session_beat : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) end_push);
 
   // Losses
   logic loss_valid;
@@ -493,18 +502,18 @@ module gz_feed_cover_chk #(
   end
 
   cp_loss_shortened :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       gap_push && loss_take_valid
       && (beat.user.sequence_number + seq_t'(beat.user.count) == loss_take_sequence));
 
   // A message head that arrives in the commit cycle of a loss cancels it
   cp_loss_cancelled :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       loss_valid && u_window.running && u_window.u_jump.commit_due && window_bus.head_arrived);
 
   // An empty loss is one after which E is delivered as a message
   cp_empty_loss :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       empty_watch && message_push && (beat.user.sequence_number == empty_expected));
 
   // Forced losses of a message held beyond the window
@@ -521,16 +530,18 @@ module gz_feed_cover_chk #(
     end
   end
 
-  cp_held_beyond_window : cover property (@(posedge clk) disable iff (!rst_n) held_valid);
+  cp_held_beyond_window : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) held_valid);
 
   cp_held_egress_stalled :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       held_valid && egress_stalled && holds_expected);
 
   cp_forced_loss :
-  cover property (@(posedge clk) disable iff (!rst_n) status_bus.gap_beat && status_bus.gap_forced);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_bus.gap_beat && status_bus.gap_forced);
 
-  cp_forced_repeat : cover property (@(posedge clk) disable iff (!rst_n) forced_run == 2'd2);
+  cp_forced_repeat : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      forced_run == 2'd2);
 
   // Gap recovery
   logic outstanding;
@@ -583,35 +594,41 @@ module gz_feed_cover_chk #(
     end
   end
 
-  cp_gap_opened : cover property (@(posedge clk) disable iff (!rst_n) status_bus.gap_opened);
+  cp_gap_opened : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_bus.gap_opened);
 
-  cp_gap_filled : cover property (@(posedge clk) disable iff (!rst_n) status_bus.gap_filled);
+  cp_gap_filled : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_bus.gap_filled);
 
-  cp_request_sent : cover property (@(posedge clk) disable iff (!rst_n) status_bus.request_sent);
+  cp_request_sent : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_bus.request_sent);
 
   cp_request_port_held :
-  cover property (@(posedge clk) disable iff (!rst_n) m_request_tvalid && !m_request_tready);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      m_request_tvalid && !m_request_tready);
 
   // A line fills the hole within two cycles of the decision to request it
   cp_fill_at_request :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       (fill && (decided || decided_recent != '0)) || (decided && fill_recent != '0));
 
   cp_request_repeat :
-  cover property (@(posedge clk) disable iff (!rst_n) status_bus.repeat_sent && frame_started);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_bus.repeat_sent && frame_started);
 
   cp_request_withdrawn :
-  cover property (@(posedge clk) disable iff (!rst_n) status_bus.repeat_sent && !frame_started);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_bus.repeat_sent && !frame_started);
 
   cp_loss_after_retries :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       status_bus.gap_beat && !status_bus.gap_forced && recovery_enable
       && (config_bus.settings.retry_limit != '0)
       && ((repeats >= {1'b0, config_bus.settings.retry_limit})
           || (repeats_before_move >= {1'b0, config_bus.settings.retry_limit})));
 
   cp_loss_without_request :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       status_bus.gap_beat && !status_bus.gap_forced
       && (!recovery_enable || (config_bus.settings.retry_limit == '0)));
 
@@ -630,10 +647,12 @@ module gz_feed_cover_chk #(
     end
   end
 
-  cp_heartbeat_above_highest : cover property (@(posedge clk) disable iff (!rst_n) heartbeat_raise);
+  cp_heartbeat_above_highest : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      heartbeat_raise);
 
   cp_stall_after_heartbeat :
-  cover property (@(posedge clk) disable iff (!rst_n) status_bus.gap_opened && raised_by_heartbeat);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_bus.gap_opened && raised_by_heartbeat);
 
   // End of session while a gap is pending
   logic end_with_gap;
@@ -646,7 +665,8 @@ module gz_feed_cover_chk #(
     end
   end
 
-  cp_end_with_gap : cover property (@(posedge clk) disable iff (!rst_n) end_push && end_with_gap);
+  cp_end_with_gap : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      end_push && end_with_gap);
 
   // Enable and disable
   logic enabled_once;
@@ -671,36 +691,40 @@ module gz_feed_cover_chk #(
     end
   end
 
-  cp_disable : cover property (@(posedge clk) disable iff (!rst_n) enable_before && !enable);
+  cp_disable : cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      enable_before && !enable);
 
   cp_enable_again :
-  cover property (@(posedge clk) disable iff (!rst_n) !enable_before && enable && enabled_once);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !enable_before && enable && enabled_once);
 
   cp_disable_with_request :
-  cover property (@(posedge clk) disable iff (!rst_n) enable_before && !enable && outstanding);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      enable_before && !enable && outstanding);
 
   cp_disable_mid_request_frame :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       enable_before && !enable && (request_inside || m_request_tvalid));
 
   // Control port
   cp_refused_write :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       u_csr.write_valid && u_csr.write_refused && u_csr.write_locked && enable);
 
   cp_refused_max_request :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       u_csr.write_valid && u_csr.write_refused && !u_csr.write_locked);
 
   cp_write_read_only :
-  cover property (@(posedge clk) disable iff (!rst_n) u_csr.write_valid && !u_csr.write_writable);
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
+      u_csr.write_valid && !u_csr.write_writable);
 
   cp_w1c_meets_event :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       (u_csr.interrupt_clear & u_csr.interrupt_set) != '0);
 
   cp_clear_meets_event :
-  cover property (@(posedge clk) disable iff (!rst_n)
+  cover property (@(posedge clk) disable iff (!$sampled(rst_n))
       u_csr.u_counters.clear
       && ((u_csr.u_counters.input_event != '0) || (u_csr.u_counters.feed_event != '0)));
 
@@ -725,7 +749,7 @@ module gz_feed_cover_chk #(
     end
   end
 
-  cp_irq : cover property (@(posedge clk) disable iff (!rst_n) irq);
+  cp_irq : cover property (@(posedge clk) disable iff (!$sampled(rst_n)) irq);
 
 endmodule
 

@@ -76,16 +76,20 @@ module gz_feed_csr_chk #(
                    && !s_axil_bvalid && !s_axil_rvalid && !irq)
   else $error("control port or irq active during reset");
 
+  // Each property is disabled on the sampled rst_n. The current value, which
+  // disable iff reads, is already high at the edge that ends a reset and
+  // would let that edge judge the reset cycle.
+
   // Master side
   a_aw_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && !s_axil_awready
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_awvalid && !s_axil_awready
                    |=> s_axil_awvalid && $stable(
       s_axil_awaddr
   ))
   else $error("write address dropped or changed before awready");
 
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_wvalid && !s_axil_wready
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_wvalid && !s_axil_wready
                    |=> s_axil_wvalid && $stable(
       s_axil_wdata
   ) && $stable(
@@ -94,7 +98,7 @@ module gz_feed_csr_chk #(
   else $error("write data dropped or changed before wready");
 
   a_ar_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && !s_axil_arready
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_arvalid && !s_axil_arready
                    |=> s_axil_arvalid && $stable(
       s_axil_araddr
   ))
@@ -110,19 +114,21 @@ module gz_feed_csr_chk #(
   else $error("write accepted without address and data");
 
   a_one_write :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 2'd1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) writes_open <= 2'd1)
   else $error("more than one write in progress");
 
   a_write_response :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |-> ##2 s_axil_bvalid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s_axil_awready |-> ##2 s_axil_bvalid)
   else $error("write response did not follow two cycles after the write");
 
   a_response_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(s_axil_bvalid) |-> writes_open == 2'd1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $rose(s_axil_bvalid) |-> writes_open == 2'd1)
   else $error("write response without a write");
 
   a_response_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_bvalid && !s_axil_bready
                    |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
@@ -130,7 +136,7 @@ module gz_feed_csr_chk #(
 
   // Read channel
   a_one_read :
-  assert property (@(posedge clk) disable iff (!rst_n) reads_open <= 2'd1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) reads_open <= 2'd1)
   else $error("more than one read in progress");
 
   a_write_before_read :
@@ -138,15 +144,17 @@ module gz_feed_csr_chk #(
   else $error("read accepted in the cycle of a write");
 
   a_read_response :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> ##2 s_axil_rvalid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s_axil_arready |-> ##2 s_axil_rvalid)
   else $error("read data did not follow two cycles after the read");
 
   a_read_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(s_axil_rvalid) |-> reads_open == 2'd1)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      $rose(s_axil_rvalid) |-> reads_open == 2'd1)
   else $error("read data without a read");
 
   a_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) s_axil_rvalid && !s_axil_rready
                    |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -155,13 +163,14 @@ module gz_feed_csr_chk #(
   else $error("read data dropped or changed before rready");
 
   a_error_reads_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && s_axil_rresp != AXI_RESP_OKAY
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      s_axil_rvalid && s_axil_rresp != AXI_RESP_OKAY
                    |-> s_axil_rdata == '0)
   else $error("read with SLVERR returned data");
 
   // Refused writes
   a_locked_while_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
       rst_n
   ) && $past(
       settings.enable
@@ -179,23 +188,24 @@ module gz_feed_csr_chk #(
   else $error("a register locked while enabled changed");
 
   a_refused_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) write_valid && write_refused
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) write_valid && write_refused
                    |=> s_axil_bvalid && s_axil_bresp == AXI_RESP_SLVERR
                    && interrupt_status[INTERRUPT_REFUSED_WRITE])
   else $error("refused write without SLVERR or REFUSED_WRITE");
 
   a_max_request_range :
-  assert property (@(posedge clk) disable iff (!rst_n) settings.max_request != '0
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) settings.max_request != '0
                    && settings.max_request <= REQUEST_COUNT_W'(WINDOW))
   else $error("MAX_REQUEST outside 1 to WINDOW");
 
   // Interrupts
   a_irq :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == ((interrupt_status & interrupt_mask) != '0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      irq == ((interrupt_status & interrupt_mask) != '0))
   else $error("irq differs from the masked status");
 
   a_interrupt_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
       rst_n
   ) |-> interrupt_status == (($past(
       interrupt_status
@@ -210,7 +220,7 @@ module gz_feed_csr_chk #(
   for (genvar source = 0; source < NUM_INPUTS; source++) begin : g_input
     for (genvar index = 0; index < NUM_EVENT_COUNTERS; index++) begin : g_counter
       a_input_step :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
           rst_n
       ) |-> input_count[source][index] == ($past(
           clear
@@ -226,7 +236,7 @@ module gz_feed_csr_chk #(
   for (genvar index = 0; index < NUM_FEED_COUNTERS; index++) begin : g_feed
     if (index == FEED_LOST_INDEX) begin : g_lost
       a_lost_step :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
           rst_n
       ) |-> feed_count[index] == ($past(
           clear
@@ -238,7 +248,7 @@ module gz_feed_csr_chk #(
       else $error("LOST stepped wrongly");
     end else begin : g_events
       a_feed_step :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
           rst_n
       ) |-> feed_count[index] == ($past(
           clear
@@ -252,7 +262,7 @@ module gz_feed_csr_chk #(
   end
 
   a_peak_step :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) $past(
       rst_n
   ) |-> window_peak == ($past(
       clear

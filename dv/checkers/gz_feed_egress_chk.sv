@@ -69,9 +69,14 @@ module gz_feed_egress_chk #(
     $error("egress TVALID during reset");
   end
 
+  // Each property is disabled on the sampled rst_n. The current value, which
+  // disable iff reads, is already high at the edge that ends a reset and
+  // would let that edge judge the reset cycle.
+
   // Port handshake
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
       tkeep
@@ -84,7 +89,7 @@ module gz_feed_egress_chk #(
   end
 
   a_last_every_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid |-> tlast)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tvalid |-> tlast)
   else begin
     failures++;
     $error("egress beat without TLAST");
@@ -92,23 +97,22 @@ module gz_feed_egress_chk #(
 
   // FIFO bounds
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> occupancy < DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) push |-> occupancy < DEPTH)
   else begin
     failures++;
     $error("egress beat pushed into a full FIFO");
   end
 
-  // Take the reset from its sampled value, because disable iff sees the
-  // reset after its release at the edge that clears the FIFO
   a_valid_when_stored :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n |-> tvalid == (occupancy != 0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) tvalid == (occupancy != 0))
   else begin
     failures++;
     $error("egress TVALID %0d with %0d beats stored", tvalid, occupancy);
   end
 
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy >= 0 && occupancy <= DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      occupancy >= 0 && occupancy <= DEPTH)
   else begin
     failures++;
     $error("egress FIFO holds %0d beats", occupancy);
@@ -116,14 +120,14 @@ module gz_feed_egress_chk #(
 
   // One credit per beat taken
   a_credit_follows_take :
-  assert property (@(posedge clk) disable iff (!rst_n) take |=> credit)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) take |=> credit)
   else begin
     failures++;
     $error("egress beat taken without a credit in the next cycle");
   end
 
   a_credit_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       credits_returned <= beats_taken && beats_taken <= credits_returned + 1)
   else begin
     failures++;

@@ -134,9 +134,14 @@ module gz_feed_recovery_chk #(
     $error("request TVALID during reset");
   end
 
+  // Each property is disabled on the sampled rst_n. The current value, which
+  // disable iff reads, is already high at the edge that ends a reset and
+  // would let that edge judge the reset cycle.
+
   // Request port handshake and frame shape
   a_beat_held :
-  assert property (@(posedge clk) disable iff (!rst_n) tvalid && !tready |=> tvalid && $stable(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      tvalid && !tready |=> tvalid && $stable(
       tdata
   ) && $stable(
       tkeep
@@ -149,7 +154,7 @@ module gz_feed_recovery_chk #(
   end
 
   a_frame_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       tvalid |-> tlast == (int'(beat) == REQUEST_FRAME_WORDS - 1)
       && tkeep == (tlast ? LAST_KEEP : '1))
   else begin
@@ -158,14 +163,15 @@ module gz_feed_recovery_chk #(
   end
 
   a_sent_at_first_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) take && beat == '0 |=> status_request_sent)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      take && beat == '0 |=> status_request_sent)
   else begin
     failures++;
     $error("request frame started without REQUESTS counted");
   end
 
   a_sent_once :
-  assert property (@(posedge clk) disable iff (!rst_n) status_request_sent |-> $past(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) status_request_sent |-> $past(
       take && beat == '0
   ))
   else begin
@@ -175,21 +181,23 @@ module gz_feed_recovery_chk #(
 
   // One request at a time
   a_one_outstanding :
-  assert property (@(posedge clk) disable iff (!rst_n) request_go && outstanding |-> repeat_go)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      request_go && outstanding |-> repeat_go)
   else begin
     failures++;
     $error("request decided while another is outstanding");
   end
 
   a_outstanding_status :
-  assert property (@(posedge clk) disable iff (!rst_n) status_request_outstanding == outstanding)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      status_request_outstanding == outstanding)
   else begin
     failures++;
     $error("REQUEST_OUTSTANDING disagrees with the recovery state");
   end
 
   a_request_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       load |-> load_count != '0 && load_count <= max_request)
   else begin
     failures++;
@@ -197,7 +205,7 @@ module gz_feed_recovery_chk #(
   end
 
   a_request_below_highest :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !enable)
       load |-> load_first + 64'(load_count) <= highest)
   else begin
     failures++;
@@ -205,7 +213,7 @@ module gz_feed_recovery_chk #(
   end
 
   a_request_latency :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       request_go && !tvalid |-> ##[1:8] (tvalid || !enable || loss_go || request_go))
   else begin
     failures++;
@@ -216,7 +224,8 @@ module gz_feed_recovery_chk #(
   // A frame that starts in the cycle after a decision can only be a withdrawn
   // record, because a new record takes five cycles to load.
   a_withdrawn_not_started :
-  assert property (@(posedge clk) disable iff (!rst_n) (request_go || loss_go) && !tvalid |=> !tvalid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      (request_go || loss_go) && !tvalid |=> !tvalid)
   else begin
     failures++;
     $error("request frame started from a withdrawn record");
@@ -224,7 +233,8 @@ module gz_feed_recovery_chk #(
 
   // Decisions only in a stall
   a_loss_in_stall :
-  assert property (@(posedge clk) disable iff (!rst_n) loss_go || request_go |-> stall_run && !advance)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      loss_go || request_go |-> stall_run && !advance)
   else begin
     failures++;
     $error("recovery decision outside a stall");
@@ -232,7 +242,7 @@ module gz_feed_recovery_chk #(
 
   // Loss handshake
   a_loss_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       loss_valid && !loss_ready && enable |=> !enable
       || (loss_valid && $stable(
       loss_forced
@@ -245,7 +255,7 @@ module gz_feed_recovery_chk #(
   end
 
   a_forced_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       loss_go |=> loss_valid && (!loss_forced
       || (loss_limit == $past(
       held_sequence
@@ -259,7 +269,7 @@ module gz_feed_recovery_chk #(
 
   // Stall resolved in time
   a_stall_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       stall_run && !run_lost && !loss_valid && !written |-> time_ns - run_start <= bound)
   else begin
     failures++;
@@ -312,7 +322,7 @@ module gz_feed_recovery_chk #(
   end
 
   a_decision_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       stall_run && !advance && !run_lost && !loss_valid && (run_checked || run_first)
       |-> late_now <= decision_cycles)
   else begin
@@ -321,7 +331,7 @@ module gz_feed_recovery_chk #(
   end
 
   a_forced_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) held_cycles <= LAG_CYCLES)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) held_cycles <= LAG_CYCLES)
   else begin
     failures++;
     $error("message held beyond the window for %0d cycles of stall without a forced loss",
@@ -330,7 +340,8 @@ module gz_feed_recovery_chk #(
 
   // Gap counts
   a_filled_after_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !(status_gap_opened && status_gap_filled))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !(status_gap_opened && status_gap_filled))
   else begin
     failures++;
     $error("gap opened and filled in one cycle");

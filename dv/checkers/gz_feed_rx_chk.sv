@@ -79,16 +79,20 @@ module gz_feed_rx_chk (
     $error("s_tready %0b with rst_n %0b", s_tready, rst_n);
   end
 
+  // Each property is disabled on the sampled rst_n. The current value, which
+  // disable iff reads, is already high at the edge that ends a reset and
+  // would let that edge judge the reset cycle.
+
   // One verdict per frame, within the budget
   a_verdict_per_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done == ended[BUDGET-1])
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) frame_done == ended[BUDGET-1])
   else begin
     failures++;
     $error("frame_done %0b, %0d cycles after a last beat %0b", frame_done, BUDGET, ended[BUDGET-1]);
   end
 
   a_verdict_known :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) frame_done |-> !$isunknown(
       verdict
   ) && !$isunknown(
       receive_time
@@ -100,7 +104,8 @@ module gz_feed_rx_chk (
 
   // Frame end rides with the last word
   a_last_word_has_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid && word_last |-> frame_done
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      word_valid && word_last |-> frame_done
       && (frame_end.verdict == verdict) && (frame_end.receive_time == receive_time))
   else begin
     failures++;
@@ -108,14 +113,16 @@ module gz_feed_rx_chk (
   end
 
   a_first_opens :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> (word_first == !words_open))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      word_valid |-> (word_first == !words_open))
   else begin
     failures++;
     $error("word_first %0b while a frame is %0s", word_first, words_open ? "open" : "closed");
   end
 
   a_done_closes :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done && (words_open || words_sent)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      frame_done && (words_open || words_sent)
       |-> word_valid && word_last)
   else begin
     failures++;
@@ -124,7 +131,8 @@ module gz_feed_rx_chk (
 
   // A frame without words was refused at its start
   a_unsent_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done && !word_valid && !words_sent
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      frame_done && !word_valid && !words_sent
       |-> verdict == VERDICT_DISABLED)
   else begin
     failures++;
@@ -133,7 +141,8 @@ module gz_feed_rx_chk (
 
   // Good frames carry a whole packet header
   a_good_payload :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done && (verdict == VERDICT_GOOD)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      frame_done && (verdict == VERDICT_GOOD)
       |-> (frame_end.payload_bytes >= FRAME_BYTES_W'(PACKET_HEADER_BYTES))
       && (frame_end.payload_offset >= OFFSET_W'(ETHERNET_HEADER_BYTES + IPV4_MIN_HEADER_BYTES
       + UDP_HEADER_BYTES)))

@@ -88,23 +88,30 @@ module gz_feed_split_chk #(
     end
   end
 
+  // Each property is disabled on the sampled rst_n. The current value, which
+  // disable iff reads, is already high at the edge that ends a reset and
+  // would let that edge judge the reset cycle.
+
   // Payload handshake
   a_skip_with_transfer :
-  assert property (@(posedge clk) disable iff (!rst_n) payload_skip |-> payload_valid && payload_ready)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      payload_skip |-> payload_valid && payload_ready)
   else begin
     failures++;
     $error("payload skip without valid and ready");
   end
 
   a_skip_while_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n) !enable && payload_valid |-> payload_ready && payload_skip)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      !enable && payload_valid |-> payload_ready && payload_skip)
   else begin
     failures++;
     $error("payload word not dropped while disabled");
   end
 
   a_last_word :
-  assert property (@(posedge clk) disable iff (!rst_n) word_take |-> payload_last == word_last)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      word_take |-> payload_last == word_last)
   else begin
     failures++;
     $error("payload last flag disagrees with the payload length");
@@ -112,7 +119,7 @@ module gz_feed_split_chk #(
 
   // Stream handshake
   a_head_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       stream_valid && !stream_ready |=> !enable || (stream_valid && $stable(
       stream_head
   )))
@@ -122,7 +129,7 @@ module gz_feed_split_chk #(
   end
 
   a_head_none :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       enable && !stream_valid |-> stream_head.kind == EVENT_NONE)
   else begin
     failures++;
@@ -130,7 +137,7 @@ module gz_feed_split_chk #(
   end
 
   a_head_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       stream_valid && stream_head.kind == EVENT_MESSAGE |->
       stream_head.length >= length_t'(MIN_MESSAGE) && stream_head.length <= length_t'(MAX_MESSAGE))
   else begin
@@ -140,7 +147,7 @@ module gz_feed_split_chk #(
   end
 
   a_head_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       stream_valid |-> stream_head.kind inside {EVENT_MESSAGE, EVENT_HEARTBEAT, EVENT_END_OF_SESSION})
   else begin
     failures++;
@@ -148,7 +155,7 @@ module gz_feed_split_chk #(
   end
 
   a_head_padding :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       stream_valid |-> (stream_head.data >> (8 * int'(stream_head.length))) == '0)
   else begin
     failures++;
@@ -157,7 +164,7 @@ module gz_feed_split_chk #(
 
   // Nothing while disabled
   a_quiet_while_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !enable |-> !stream_valid && !malformed && !skipped && !heartbeat && !end_packet)
   else begin
     failures++;
@@ -166,7 +173,7 @@ module gz_feed_split_chk #(
 
   // One verdict per packet event
   a_one_verdict :
-  assert property (@(posedge clk) disable iff (!rst_n) !(malformed && skipped))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !(malformed && skipped))
   else begin
     failures++;
     $error("packet counted both malformed and skipped");
@@ -174,7 +181,7 @@ module gz_feed_split_chk #(
 
   // Message numbers rise by one within a packet
   a_number_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       push && push_kind == EVENT_MESSAGE |-> numbered && !header_valid && push_sequence == next_number)
   else begin
     failures++;
@@ -183,7 +190,7 @@ module gz_feed_split_chk #(
 
   // Event queue
   a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !enable)
       push |-> (int'(fill) < QUEUE_DEPTH) || (stream_valid && stream_ready))
   else begin
     failures++;
@@ -191,14 +198,15 @@ module gz_feed_split_chk #(
   end
 
   a_head_present :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable) stream_valid == (pushed_count != 0))
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !enable)
+      stream_valid == (pushed_count != 0))
   else begin
     failures++;
     $error("stream head valid is %0b with %0d events queued", stream_valid, pushed_count);
   end
 
   a_head_order :
-  assert property (@(posedge clk) disable iff (!rst_n || !enable)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n) || !enable)
       stream_valid |-> stream_head.kind == pushed_kind[pushed_first]
       && stream_head.sequence_number == pushed_sequence[pushed_first]
       && stream_head.length == pushed_length[pushed_first])
@@ -209,7 +217,7 @@ module gz_feed_split_chk #(
   end
 
   a_queue_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fill) <= QUEUE_DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) int'(fill) <= QUEUE_DEPTH)
   else begin
     failures++;
     $error("event queue fill %0d above its depth", fill);

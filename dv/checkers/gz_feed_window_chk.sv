@@ -130,22 +130,26 @@ module gz_feed_window_chk #(
     end
   end
 
+  // Each property is disabled on the sampled rst_n. The current value, which
+  // disable iff reads, is already high at the edge that ends a reset and
+  // would let that edge judge the reset cycle.
+
   a_valid_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n) !stray)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !stray)
   else begin
     failures++;
     $error("a valid bit stands for a number outside [E, E + WINDOW)");
   end
 
   a_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) occupancy == count)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) occupancy == count)
   else begin
     failures++;
     $error("occupancy %0d differs from the bitmap count %0d", occupancy, count);
   end
 
   a_write_in_window :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       started && write_valid |-> write_sequence >= expected && write_sequence < expected + seq_t'(WINDOW)
       && !present[write_sequence[SLOT_W-1:0]])
   else begin
@@ -166,21 +170,22 @@ module gz_feed_window_chk #(
   end
 
   a_jump_over_nothing :
-  assert property (@(posedge clk) disable iff (!rst_n) jump |-> !passed_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) jump |-> !passed_valid)
   else begin
     failures++;
     $error("a jump passes a valid entry");
   end
 
   a_search_base :
-  assert property (@(posedge clk) disable iff (!rst_n) running && commit_due |-> search_base == expected)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      running && commit_due |-> search_base == expected)
   else begin
     failures++;
     $error("search result for %0d used at E %0d", search_base, expected);
   end
 
   a_highest :
-  assert property (@(posedge clk) disable iff (!rst_n) started |-> highest >= expected)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) started |-> highest >= expected)
   else begin
     failures++;
     $error("H below E");
@@ -188,21 +193,22 @@ module gz_feed_window_chk #(
 
   // Egress credits
   a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(credits) <= EGRESS_DEPTH)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) int'(credits) <= EGRESS_DEPTH)
   else begin
     failures++;
     $error("credits %0d above the egress depth", credits);
   end
 
   a_credit_spent :
-  assert property (@(posedge clk) disable iff (!rst_n) formed |-> credits != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) formed |-> credits != '0)
   else begin
     failures++;
     $error("beat formed without a credit");
   end
 
   a_credit_return :
-  assert property (@(posedge clk) disable iff (!rst_n) credit |-> int'(credits) < EGRESS_DEPTH || formed)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      credit |-> int'(credits) < EGRESS_DEPTH || formed)
   else begin
     failures++;
     $error("credit returned with every credit at hand");
@@ -221,7 +227,7 @@ module gz_feed_window_chk #(
   end
 
   a_egress_contiguous :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       push && egress_known |-> beat.user.sequence_number == egress_next)
   else begin
     failures++;
@@ -229,7 +235,8 @@ module gz_feed_window_chk #(
   end
 
   a_gap_count :
-  assert property (@(posedge clk) disable iff (!rst_n) push && beat.user.kind == BEAT_GAP |-> beat.user.count != '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
+      push && beat.user.kind == BEAT_GAP |-> beat.user.count != '0)
   else begin
     failures++;
     $error("empty gap beat");
@@ -237,7 +244,7 @@ module gz_feed_window_chk #(
 
   // Loss handshake
   a_loss_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       loss_valid && !loss_ready |=> loss_valid && $stable(
       loss_forced
   ) && $stable(
@@ -249,7 +256,7 @@ module gz_feed_window_chk #(
   end
 
   a_loss_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) loss_ready |-> loss_valid)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) loss_ready |-> loss_valid)
   else begin
     failures++;
     $error("loss accepted with no request");
@@ -266,7 +273,7 @@ module gz_feed_window_chk #(
   assign refresh_bits = {refresh, refresh_middle, refresh_late};
 
   a_expected_copies :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       started && !refresh |-> expected_copy == expected && expected_base == expected
       && expected_slot == expected[SLOT_W-1:0] && read_address == expected[SLOT_W-1:0])
   else begin
@@ -275,7 +282,7 @@ module gz_feed_window_chk #(
   end
 
   a_expected_slots :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       started && !refresh && !refresh_middle |-> expected_slots == WINDOW'(1) << expected[SLOT_W-1:0])
   else begin
     failures++;
@@ -283,7 +290,7 @@ module gz_feed_window_chk #(
   end
 
   a_expected_ends :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       started && !refreshing |-> expected_plus == expected + 1'b1
       && expected_limit == expected + seq_t'(WINDOW) && expected_plus_limit == expected + seq_t'(WINDOW + 1)
       && expected_forced == expected + seq_t'(((WINDOW / 2 > 1) ? WINDOW / 2 : 1) - 1))
@@ -293,7 +300,7 @@ module gz_feed_window_chk #(
   end
 
   a_refresh :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (refresh_bits & (refresh_bits - 1'b1)) == '0 && (!refreshing || (started && search_idle))
       && (!jump_beat || refresh))
   else begin
@@ -302,7 +309,7 @@ module gz_feed_window_chk #(
   end
 
   a_stopped :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       !started |-> !ended && !end_known && !refreshing && !jump_beat && search_idle && !tail_valid
       && present == '0 && !write_valid)
   else begin
@@ -311,7 +318,7 @@ module gz_feed_window_chk #(
   end
 
   a_ended :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       ended |-> end_known && end_sequence == expected && !tail_valid && !jump_beat)
   else begin
     failures++;
@@ -319,14 +326,14 @@ module gz_feed_window_chk #(
   end
 
   a_valid_below_highest :
-  assert property (@(posedge clk) disable iff (!rst_n) !owner_over && !source_missing)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !owner_over && !source_missing)
   else begin
     failures++;
     $error("a valid entry at or above H, or without a source");
   end
 
   a_write_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       write_valid |-> write_sequence < highest && write_address == write_sequence[SLOT_W-1:0]
       && write_slots == WINDOW'(1) << write_address && write_at_expected == (write_sequence == expected)
       && write_entry.source != INPUT_NONE)
@@ -336,14 +343,14 @@ module gz_feed_window_chk #(
   end
 
   a_write_slots_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !write_valid |-> write_slots == '0)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n)) !write_valid |-> write_slots == '0)
   else begin
     failures++;
     $error("write slot set with no write");
   end
 
   a_search_frozen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (search_idle || (started && !tail_valid)) && (!commit_due || !write_valid))
   else begin
     failures++;
@@ -351,7 +358,7 @@ module gz_feed_window_chk #(
   end
 
   a_jump_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       jump_beat |-> !tail_valid && jump_base <= expected && expected == jump_base + jump_beat_span
       && jump_beat_span != '0)
   else begin
@@ -360,7 +367,7 @@ module gz_feed_window_chk #(
   end
 
   a_tail :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       tail_valid |-> !refresh && tail_start < expected && expected == tail_start + tail_left
       && tail_left != '0)
   else begin
@@ -372,7 +379,7 @@ module gz_feed_window_chk #(
   assign pending = beat_valid ? beat_sequence + seq_t'(beat_count) : egress_next;
 
   a_beat_stage :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       beat_valid |-> (beat_kind == BEAT_MESSAGE && beat_count == gap_count_t'(1)
       && beat_stage_entry.source != INPUT_NONE) || (beat_kind == BEAT_GAP && beat_count != '0
       && !beat_from_ram) || (beat_kind == BEAT_END_OF_SESSION && beat_count == '0 && !beat_from_ram
@@ -383,7 +390,7 @@ module gz_feed_window_chk #(
   end
 
   a_beat_next :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       beat_valid && egress_known |-> beat_sequence == egress_next)
   else begin
     failures++;
@@ -391,7 +398,7 @@ module gz_feed_window_chk #(
   end
 
   a_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       started && egress_known |-> (jump_beat ? pending == jump_base
       : (tail_valid ? pending == tail_start : pending == expected)))
   else begin
@@ -414,7 +421,7 @@ module gz_feed_window_chk #(
   end
 
   a_end_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       (!egress_ended || (!beat_valid && !jump_beat && (ended || !started)))
       && (!(started && ended) || egress_ended || (beat_valid && beat_kind == BEAT_END_OF_SESSION)))
   else begin
@@ -432,7 +439,7 @@ module gz_feed_window_chk #(
   end
 
   a_credits :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       int'(credits) + int'(outstanding) + int'(beat_valid) == EGRESS_DEPTH)
   else begin
     failures++;
@@ -440,7 +447,7 @@ module gz_feed_window_chk #(
   end
 
   a_ram_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!$sampled(rst_n))
       beat_valid && beat_from_ram |-> beat_stage_entry == read_expected)
   else begin
     failures++;
