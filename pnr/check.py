@@ -155,7 +155,7 @@ def read_units(build_dir):
         words = line.split()
         if len(words) < 3:
             raise ReportError(f"{path}:{number}: cannot read '{line}'")
-        units.append((words[0], int(words[2])))
+        units.append((words[0], int(words[2]), words[1]))
     if not units:
         raise ReportError(f"{path}: no units")
     return units
@@ -194,7 +194,7 @@ def main():
             failed += 1
             continue
 
-        for unit, places in units:
+        for unit, places, module in units:
             same_path = os.path.join(build_dir, unit, "same_as")
             layout_build = build
             if os.path.isfile(same_path):
@@ -211,17 +211,19 @@ def main():
             else:
                 passed += 1
                 verdict = "PASS"
-            rows.append((build, unit, synthesis.get(unit), figures, verdict))
+            # A glue unit holds the own cells of the module that it was cut from
+            cells = synthesis.get(module) if places == 0 else synthesis.get(unit)
+            rows.append((build, unit, cells, figures, verdict))
 
-        # Report the logic that lies in no unit
-        laid_out = {unit for unit, _ in units}
-        rest = {module: count for module, count in synthesis.items()
-                if module not in laid_out and module != "design hierarchy"}
-        for module, count in sorted(rest.items()):
-            print(f"pnr-check: {build} {module}: {count} cells outside the units, not laid out")
+        # Fail on logic that lies in no unit
+        laid_out = {unit for unit, _, _ in units} | {module for _, places, module in units if places == 0}
+        for module, count in sorted(synthesis.items()):
+            if module not in laid_out and module != "design hierarchy" and count > 0:
+                failed += 1
+                print(f"pnr-check: {build} {module}: FAIL, {count} cells outside the units, not laid out")
 
     # Print one line per unit, with the cells of synthesis and those placed
-    header = (f"{'build':<8}{'unit':<24}{'cells':>8}{'placed':>8}{'die um':>15}{'WC setup':>10}{'WC hold':>9}"
+    header = (f"{'build':<8}{'unit':<28}{'cells':>8}{'placed':>8}{'die um':>15}{'WC setup':>10}{'WC hold':>9}"
               f"{'BC setup':>10}{'BC hold':>9}{'viol.':>7}{'wall s':>8}  result")
     print(header)
     for build, unit, cells, figures, verdict in rows:
@@ -235,7 +237,7 @@ def main():
                     for key in (("WC", "setup"), ("WC", "hold"), ("BC", "setup"), ("BC", "hold"))]
         columns += [str(figures.get("route_violations", "?")), str(figures.get("wall", "?"))]
         widths = (8, 8, 15, 10, 9, 10, 9, 7, 8)
-        print(f"{build:<8}{unit:<24}" + "".join(f"{text:>{width}}" for text, width in zip(columns, widths))
+        print(f"{build:<8}{unit:<28}" + "".join(f"{text:>{width}}" for text, width in zip(columns, widths))
               + f"  {verdict}")
     print(f"{passed} layouts passed, {failed} failed")
     return 1 if failed else 0

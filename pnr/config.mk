@@ -39,19 +39,27 @@ export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)macro_place.tcl
 # too short an edge for the 500 to 700 pins of a sequencer leaf or the issue
 # stage, so these get a 40 um square. The montage op pipeline has some 5,500
 # ports on 2,200 um2 of cells, mostly op registers, and its die is sized for
-# the pins at two tracks apart, a 150 um square. The feed arbiter takes three
-# stream heads and passes one message on, 6,706 ports on 1,400 um2 of cells,
-# and gets a 170 um square for the same reason. The units with register
-# files need room for the macro columns and their channels beside the cells,
-# and the quote table, with 96 register files, the most. Their clock pins are
-# reached late in the tree, after the registers whose mean arrival the port
-# clock follows, so an input that goes straight to a register file missed
-# hold by a few picoseconds after routing. In the op pipeline the candidates
-# pass from input to output ports and missed hold by 6 ps after routing.
-# Hold is repaired to 20 ps in these units. The port clock of the publisher
-# and the quote table moved later between the repair after the clock tree and
-# the routed design, so at 20 ps their output ports and register-file data
-# pins missed hold by up to 26 ps. Hold is repaired to 70 ps in the publisher.
+# the pins at two tracks apart, a 150 um square. The feed arbiter takes
+# three stream heads and passes one message on, 6,706 ports on 1,400 um2 of
+# cells, and gets a 170 um square for the same reason. The glue of the
+# sequencer and of the montage consolidation, under 600 cells with 255 and
+# 1,029 ports, gets the small units' square. The glue of the top has 9,904
+# ports on 670 um2 of cells, nearly all on 191-bit buses, so its die is
+# sized for the pins at two tracks apart, a 260 um square. Its pins of one
+# bit index are kept side by side, with the cells that join them, because
+# placed for wire length alone they spread across the die and a pool entry
+# passed through a chain of 13 repeaters to the landing selects. The units
+# with register files need room for the macro columns and their channels
+# beside the cells, and the quote table, with 96 register files, the most.
+# Their clock pins are reached late in the tree, after the registers whose
+# mean arrival the port clock follows, so an input that goes straight to a
+# register file missed hold by a few picoseconds after routing. In the op
+# pipeline the candidates pass from input to output ports and missed hold by
+# 6 ps after routing. Hold is repaired to 20 ps in these units. The port
+# clock of the publisher and the quote table moved later between the repair
+# after the clock tree and the routed design, so at 20 ps their output ports
+# and register-file data pins missed hold by up to 26 ps. Hold is repaired
+# to 70 ps in the publisher.
 # Hold is repaired to 40 ps in the quote table, whose ports follow one of its
 # own register-file clocks. Endpoints that a repair left near the margin lost
 # up to 35 ps of hold by the routed design, from wires shorter than estimated
@@ -70,7 +78,7 @@ export MACRO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)macro_place.tcl
 ifeq ($(filter gz_feed_%,$(DESIGN_NAME)),)
 export HOLD_SLACK_MARGIN = 10
 endif
-SMALL_UNITS = gz_seq_credit gz_seq_leaf% gz_issue
+SMALL_UNITS = gz_seq_credit gz_seq_leaf% gz_issue gz_sequencer_glue gz_consolidate_montage_glue
 PIN_BOUND_UNITS = gz_montage_op_candidates%
 MACRO_UNITS = gz_pool
 FEED_MACRO_UNITS = gz_feed_window gz_feed_buffer
@@ -81,6 +89,11 @@ else ifneq ($(filter $(PIN_BOUND_UNITS),$(DESIGN_NAME)),)
 export DIE_AREA = 0 0 150 150
 export CORE_AREA = 2 2 148 148
 export HOLD_SLACK_MARGIN = 20
+else ifeq ($(DESIGN_NAME),gz_nbbo_top_glue)
+export DIE_AREA = 0 0 260 260
+export CORE_AREA = 2 2 258 258
+export PRE_IO_PLACEMENT_TCL = $(PNR_SETTINGS_DIR)pin_groups.tcl
+export PNR_PIN_GROUP_WIDTH = 64
 else ifeq ($(DESIGN_NAME),gz_feed_arbiter)
 export DIE_AREA = 0 0 170 170
 export CORE_AREA = 2 2 168 168

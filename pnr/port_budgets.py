@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Share the clock period at the ports of the layout units, from the port times of the synthesized builds."""
+"""Share the clock period at the ports of the layout units and the glue, from the synthesized builds' port times."""
 
 import argparse
 import collections
@@ -37,10 +37,29 @@ class Pin:
         return (self.arrival + self.required) / 2
 
 
+class GluePort:
+    def __init__(self, build, words):
+        self.build = build
+        self.module, self.port, self.direction = words[:3]
+        self.arrival, self.required = words[3], words[4]
+        self.driver = words[5]
+        self.top_ports = {}
+        for entry in [] if words[6] == "-" else words[6].split(","):
+            name, time = entry.rsplit("@", 1)
+            self.top_ports[name] = None if time == "-" else float(time)
+
+    @property
+    def signal(self):
+        return BIT.sub("", self.port)
+
+
 class Times:
     """The unit pins of the builds and the delays of each unit alone, by signal."""
 
     def __init__(self):
+        self.glue = []
+        self.glue_modules = set()
+        self.glue_through = {}
         self.pins = []
         self.period = set()
         self.launch = {}
@@ -66,7 +85,7 @@ class Times:
                 counts[words[0]] += 1
         if not self.period:
             raise ReportError(f"{path}: no period in the header")
-        for kind in ("pin", "launch", "capture"):
+        for kind in ("pin", "launch", "capture", "glue"):
             if counts[kind] == 0:
                 raise ReportError(f"{path}: no {kind} lines")
         return counts
@@ -92,9 +111,19 @@ class Times:
             table = self.launch if kind == "launch" else self.capture
             pick = max if kind == "launch" else min
             table[key] = pick(table.get(key, value), value)
+        elif kind == "glue":
+            if len(words) != 8 or words[3] not in ("input", "output"):
+                raise ValueError
+            times = [None if word == "-" else float(word) for word in words[4:6]]
+            self.glue.append(GluePort(build, words[1:4] + times + words[6:8]))
+            self.glue_modules.add(words[1])
         elif kind == "through":
             if len(words) != 5:
                 raise ValueError
+            if words[1] in self.glue_modules:
+                key = (words[1], words[2], words[3])
+                self.glue_through[key] = max(self.glue_through.get(key, -math.inf), float(words[4]))
+                return
             key = (words[1], words[2], BIT.sub("", words[3]))
             self.through[key] = max(self.through.get(key, -math.inf), float(words[4]))
         else:
@@ -303,14 +332,189 @@ def share(groups, cycle):
             group.time_in = group.time_out
 
 
-def write_budgets(path, node_group, directions, builds):
+def glue_shares(times, unit_times):
+    """The time of the net at each glue port, on both sides of it alike.
+
+    A net that a unit drives is due at that unit's share, and a net that glue
+    drives to units at the units' share, so the glue takes the rest of the
+    period. A net that glue drives to a top output is due by the port's
+    required time. A net between glue modules alone is due at the middle of
+    its window, over both builds. A glue port on a top input, or with no
+    timed path in the block, keeps the block's maximum delays. Returns the
+    times by module and port bit, the ports that keep the block's minimum
+    delays (top inputs, and top outputs that nothing else reads), and the
+    problems found."""
+    unit_pins = collections.defaultdict(list)
+    for pin in times.pins:
+        if pin.driver != "-" and pin.port not in NOT_DATA:
+            unit_pins[(pin.build, pin.driver)].append(pin)
+    glue_modules = collections.defaultdict(set)
+    for port in times.glue:
+        if port.driver != "-":
+            glue_modules[(port.build, port.driver)].add(port.module)
+
+    candidates = collections.defaultdict(list)
+    block_only = collections.defaultdict(list)
+    facing = collections.defaultdict(set)
+    problems = []
+    for port in times.glue:
+        key = (port.module, port.port)
+        if port.driver == "-":
+            problems.append(f"{port.build} {port.module}.{port.port} has no driver")
+            continue
+        pins = unit_pins.get((port.build, port.driver), [])
+        driving = [unit_times.get(pin.node) for pin in pins if pin.direction == "output"]
+        reading = [unit_times.get(pin.node) for pin in pins if pin.direction == "input"]
+        top_outputs = [time for name, time in port.top_ports.items() if f"port:{name}" != port.driver]
+        block_only[key].append(port.driver.startswith("port:")
+                               or (not pins and len(glue_modules[(port.build, port.driver)]) == 1))
+        if port.driver.startswith("port:"):
+            candidates[key].append(("block", None))
+        elif driving:
+            timed = [time for time in driving if time is not None]
+            candidates[key].append(("unit", max(timed)) if timed else ("untimed", None))
+            facing[key].update(("output", pin.node) for pin in pins if pin.direction == "output")
+        elif reading or top_outputs:
+            timed = [time for time in reading + top_outputs if time is not None]
+            kind = "unit" if reading else "port"
+            candidates[key].append((kind, min(timed)) if timed else ("untimed", None))
+            facing[key].update(("input", pin.node) for pin in pins if pin.direction == "input")
+        elif port.arrival is None or port.required is None:
+            candidates[key].append(("untimed", None))
+        else:
+            candidates[key].append(("window", (port.arrival, port.required)))
+
+    shares = {}
+    rules = collections.Counter()
+    directions = {(port.module, port.port): port.direction for port in times.glue}
+    for key, found in candidates.items():
+        kinds = {kind for kind, _ in found}
+        if "block" in kinds:
+            if len(kinds) > 1:
+                problems.append(f"{key[0]}.{key[1]} is a top input in one build and not in another")
+            shares[key] = None
+            rules["block"] += 1
+            continue
+        found = [(kind, time) for kind, time in found if kind != "untimed"]
+        if not found:
+            shares[key] = None
+            rules["untimed"] += 1
+            continue
+        fixed = [time for kind, time in found if kind != "window"]
+        if fixed:
+            if len(fixed) != len(found) or len(set(fixed)) > 1:
+                problems.append(f"{key[0]}.{key[1]} has the times {sorted(set(fixed))} and windows in the builds")
+            time = min(fixed) if directions[key] == "output" else max(fixed)
+            rules["unit" if "unit" in kinds else "port"] += 1
+        else:
+            arrival = max(window[0] for _, window in found)
+            required = min(window[1] for _, window in found)
+            time = round((arrival + required) / 2)
+            rules["window"] += 1
+        shares[key] = round(time)
+    block = {key for key, flags in block_only.items() if all(flags) and key in shares}
+    return shares, block, rules, problems, facing
+
+
+def glue_allowance(times, unit_times, margin, rounds=10):
+    """Tighten the unit sides of each path through glue until it has the allowance of a path through a unit.
+
+    The window that the budgets leave a path from a glue input to a glue
+    output is its delay in the block, less rounding, because each unit side
+    takes the middle of its own window. The glue's port buffers and wires
+    need the same allowance as a unit's. A path short of its delay plus the
+    allowance takes the shortfall from the unit that drives its input and
+    the unit that reads its output, half each, or all from the one that is a
+    unit. Returns the unit sides moved and the paths left short."""
+    moved = {}
+    for _ in range(rounds):
+        shares, _, _, _, facing = glue_shares(times, unit_times)
+        bits = collections.defaultdict(list)
+        for module, port in shares:
+            bits[(module, BIT.sub("", port))].append(port)
+        demands = {}
+        short = []
+        for (module, source, target), delay in sorted(times.glue_through.items()):
+            sources = [port for port in bits.get((module, source), []) if shares.get((module, port)) is not None]
+            if not sources or shares.get((module, target)) is None:
+                continue
+            start = max(shares[(module, port)] for port in sources)
+            missing = delay + margin - (shares[(module, target)] - start)
+            if missing <= 0.5:
+                continue
+            drivers = {node for port in sources if shares[(module, port)] == start
+                       for side, node in facing[(module, port)] if side == "output"}
+            readers = {node for side, node in facing[(module, target)] if side == "input"}
+            if not drivers and not readers:
+                short.append((missing, module, source, target))
+                continue
+            earlier = math.ceil(missing / 2) if readers else math.ceil(missing)
+            later = math.ceil(missing - earlier) if drivers else math.ceil(missing)
+            for node in drivers:
+                demands[node] = min(demands.get(node, math.inf), unit_times[node] - earlier)
+            for node in readers:
+                demands[node] = max(demands.get(node, -math.inf), unit_times[node] + later)
+        if not demands:
+            return moved, short
+        for node, time in demands.items():
+            moved.setdefault(node, unit_times[node])
+            unit_times[node] = time
+    return moved, short
+
+
+def by_signal(bits):
+    """Whole signals where every bit has one value, and the bits of the others."""
+    signals = collections.defaultdict(dict)
+    for port, value in bits.items():
+        signals[BIT.sub("", port)][port] = value
+    entries = []
+    for signal, members in signals.items():
+        values = set(members.values())
+        if len(values) == 1:
+            entries.append((signal, values.pop()))
+        else:
+            entries.extend(sorted(members.items()))
+    return entries
+
+
+def read_committed(path):
+    """The unit shares of a budgets file, by module and signal."""
+    committed = {}
+    module = None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("set ") and not line.startswith("set unit_port_times"):
+                break
+            match = re.match(r"^  (\S+) \{$", line)
+            if match:
+                module = match.group(1)
+                continue
+            match = re.match(r"^    (\S+) (-?\d+)$", line)
+            if match and module is not None:
+                committed[(module, match.group(1))] = int(match.group(2))
+    return committed
+
+
+def write_budgets(path, unit_times, builds, glue=None):
     modules = collections.defaultdict(list)
-    for (module, signal), group in node_group.items():
-        time = group.time_out if directions[(module, signal)] == "output" else group.time_in
+    for (module, signal), time in unit_times.items():
         if time is not None:
             modules[module].append((signal, time))
+    block_ports = collections.defaultdict(list)
+    if glue is not None:
+        shares, block = glue
+        per_module = collections.defaultdict(dict)
+        block_bits = collections.defaultdict(dict)
+        for (module, port), time in shares.items():
+            if time is not None:
+                per_module[module][port] = time
+            block_bits[module][port] = (module, port) in block
+        for module, bits in per_module.items():
+            modules[module].extend(by_signal(bits))
+        for module, bits in block_bits.items():
+            block_ports[module] = [signal for signal, flag in by_signal(bits) if flag]
     with open(path, "w") as handle:
-        handle.write(f"# Generated by pnr/port_budgets.py from the unit port times of the synthesized "
+        handle.write(f"# Generated by pnr/port_budgets.py from the unit and glue port times of the synthesized "
                      f"{' and '.join(builds)} builds. Do not edit.\n")
         handle.write("# Write it again with make pnr-budgets after the RTL changes.\n\n")
         handle.write("set unit_port_times {\n")
@@ -320,6 +524,17 @@ def write_budgets(path, node_group, directions, builds):
                 handle.write(f"    {signal} {time}\n")
             handle.write("  }\n")
         handle.write("}\n")
+        if glue is not None:
+            handle.write("\n# Glue ports on top inputs, or on top outputs that nothing else reads, with the block's "
+                         "minimum delays\n")
+            handle.write("set glue_block_ports {\n")
+            for module in sorted(block_ports):
+                if block_ports[module]:
+                    handle.write(f"  {module} {{\n")
+                    for signal in sorted(block_ports[module]):
+                        handle.write(f"    {signal}\n")
+                    handle.write("  }\n")
+            handle.write("}\n")
     return sum(len(signals) for signals in modules.values())
 
 
@@ -331,6 +546,7 @@ def main():
     parser.add_argument("--through-margin", type=float, required=True,
                         help="ps added to every path from an input to an output of one unit")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--keep", help="committed budgets, which no unit side may be made easier than")
     parser.add_argument("--worst", type=int, default=12, help="groups to print")
     args = parser.parse_args()
 
@@ -395,8 +611,61 @@ def main():
     for slack, source, target in sorted(short, key=lambda row: row[0])[:args.worst]:
         print(f"port-budgets: {slack:.1f} ps on the path from {source.name()} to {target.name()}")
 
+    # Keep every unit side at least as strict as in the committed budgets
+    # A driving side takes the earlier of the two times and a reading side the
+    # later, so that no unit laid out under the committed budgets is relaxed.
+    # A connection whose side moved then adds up to more than the period less
+    # the uncertainty.
     directions = {pin.node: pin.direction for pin in times.pins}
-    count = write_budgets(args.out, node_group, directions, args.builds)
+    unit_times = {}
+    for node, group in node_group.items():
+        unit_times[node] = group.time_out if directions[node] == "output" else group.time_in
+    if args.keep:
+        try:
+            committed = read_committed(args.keep)
+        except OSError as error:
+            print(f"port-budgets: {error}", file=sys.stderr)
+            return 1
+        held = 0
+        for node, time in sorted(unit_times.items()):
+            kept = committed.get(node)
+            if kept is None or time == kept:
+                continue
+            stricter = min if directions[node] == "output" else max
+            unit_times[node] = kept if time is None else stricter(time, kept)
+            if unit_times[node] == kept:
+                held += 1
+            else:
+                print(f"port-budgets: {node[0]}.{node[1]} ({directions[node]}) tightened from {kept} to {time}")
+        print(f"port-budgets: {held} unit sides keep the stricter committed time over the one computed")
+
+    # Give every path through glue the allowance of a path through a unit
+    moved, short = glue_allowance(times, unit_times, args.through_margin)
+    for node, time in sorted(moved.items()):
+        print(f"port-budgets: {node[0]}.{node[1]} ({directions[node]}) tightened from {time} to {unit_times[node]} "
+              f"for a path through glue")
+    for missing, module, source, target in sorted(short, reverse=True)[:args.worst]:
+        print(f"port-budgets: the path through {module} from {source} to {target} is {missing:.1f} ps short, "
+              f"with no unit beside it")
+
+    # Check every path through a unit against the final budgets
+    for (module, source, target), delay in sorted(times.through.items()):
+        start, end = unit_times.get((module, source)), unit_times.get((module, target))
+        if start is not None and end is not None and end - start < delay + args.through_margin - 0.5:
+            print(f"port-budgets: {end - start - delay - args.through_margin:.1f} ps on the path through {module} "
+                  f"from {source} to {target}")
+
+    # Give each glue port the other side's share of its net
+    shares, block, rules, problems, _ = glue_shares(times, unit_times)
+    print(f"port-budgets: {len(shares)} glue port bits, {rules['unit']} facing units, {rules['port']} facing "
+          f"top outputs, {rules['window']} between glue modules, {rules['block']} on top inputs and "
+          f"{rules['untimed']} with no timed path")
+    for problem in problems:
+        print(f"port-budgets: {problem}", file=sys.stderr)
+    if problems:
+        return 1
+
+    count = write_budgets(args.out, unit_times, args.builds, (shares, block))
     print(f"port-budgets: wrote {count} unit signals to {args.out}")
     return 0
 

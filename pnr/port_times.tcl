@@ -1,7 +1,7 @@
 # Port times of the layout units in the synthesized block
 
 foreach name {PORT_TIMES_LEFS PORT_TIMES_LIBS PORT_TIMES_NETLIST PORT_TIMES_TOP PORT_TIMES_SDC PORT_TIMES_UNITS
-  PORT_TIMES_OUT PORT_TIMES_DRIVER PORT_TIMES_LOAD} {
+  PORT_TIMES_GLUE PORT_TIMES_OUT PORT_TIMES_DRIVER PORT_TIMES_LOAD} {
   if {![info exists ::env($name)]} {
     puts "port_times: $name is not set"
     exit 1
@@ -54,6 +54,27 @@ proc worst {object kind pick} {
     return "-"
   }
   return [format %.1f $found]
+}
+
+# Take the earliest required time of the loads that a pin reaches on its net
+# The timer gives a module pin the required time of one of the loads on its
+# net, not the earliest, so the loads are read one by one.
+proc earliest_required {pin} {
+  set found [worst $pin required min]
+  foreach object [get_fanout -from $pin -pin_levels 1] {
+    if {[get_property $object is_port]} {
+      if {[get_property $object direction] ne "output"} {
+        continue
+      }
+    } elseif {[get_property $object is_hierarchical] || [get_property $object direction] ne "input"} {
+      continue
+    }
+    set time [worst $object required min]
+    if {$time ne "-" && ($found eq "-" || $time < $found)} {
+      set found $time
+    }
+  }
+  return $found
 }
 
 # Name the unit place that holds a leaf pin, or glue
@@ -109,6 +130,7 @@ set out [open $::env(PORT_TIMES_OUT) w]
 puts $out "# port times of $::env(PORT_TIMES_TOP), period [get_property [get_clocks clk] period]"
 puts $out "# pin module place port direction arrival required driver readers"
 puts $out "# launch module port arrival, capture module port required, through module from_signal port delay"
+puts $out "# glue module port direction arrival required driver top_port@time,.."
 set count 0
 dict for {place module} $unit_places {
   set cell [get_cells [string map {[ \\[ ] \\]} $place]]
@@ -126,18 +148,134 @@ dict for {place module} $unit_places {
       set readers [readers_of $pin $place]
     }
     puts $out "pin $module $place [get_property $pin name] $direction [worst $pin arrival max]\
-      [worst $pin required min] [driver_of $pin] $readers"
+      [earliest_required $pin] [driver_of $pin] $readers"
     incr count
   }
 }
 puts "port_times: $count unit pins of the block"
 
+# Name the leaf pin or top port that drives a pin's net, as an object
+proc driver_object {pin} {
+  foreach object [get_fanin -to $pin -pin_levels 1] {
+    if {[get_property $object is_port]} {
+      if {[get_property $object direction] eq "input"} {
+        return $object
+      }
+    } elseif {![get_property $object is_hierarchical] && [get_property $object direction] eq "output"} {
+      return $object
+    }
+  }
+  return ""
+}
+
+# Find a glue port's net by a unit pin or a port of its parent, given as place and pin
+# The top's own ports have the place -.
+proc glue_net_pin {place pin_name} {
+  if {$place eq "-"} {
+    if {![dict exists $::top_ports $pin_name]} {
+      return ""
+    }
+    return [dict get $::top_ports $pin_name]
+  }
+  if {![dict exists $::place_pins $place]} {
+    set pins [dict create]
+    set cell [get_cells -quiet [string map {[ \\[ ] \\]} $place]]
+    if {[llength $cell] == 1} {
+      foreach pin [get_pins -of_objects $cell] {
+        dict set pins [get_property $pin name] $pin
+      }
+    }
+    dict set ::place_pins $place $pins
+  }
+  set pins [dict get $::place_pins $place]
+  if {![dict exists $pins $pin_name]} {
+    return ""
+  }
+  return [dict get $pins $pin_name]
+}
+
+# Write the window of the net at each glue port, its driver and the top ports on it
+# The net's arrival is its driver's, and its required time the earliest of
+# its loads, the top output ports and the pin that names the net. Each top
+# port is written with its arrival or required time.
+set top_ports [dict create]
+foreach port [concat [all_inputs] [all_outputs]] {
+  dict set top_ports [get_full_name $port] $port
+}
+set place_pins [dict create]
+set glue_count 0
+set glue_file [open $::env(PORT_TIMES_GLUE) r]
+set glue_lines [split [read $glue_file] "\n"]
+close $glue_file
+foreach line $glue_lines {
+  if {[llength $line] == 0} {
+    continue
+  }
+  if {[llength $line] != 5} {
+    puts "port_times: cannot read the glue port '$line'"
+    exit 1
+  }
+  lassign $line glue port direction place pin_name
+  if {[regsub {\[\d+\]$} $port ""] in {clk rst_n}} {
+    continue
+  }
+  set object [glue_net_pin $place $pin_name]
+  if {$object eq ""} {
+    puts "port_times: no pin $pin_name at $place for the glue port $glue $port"
+    exit 1
+  }
+  set driver [driver_object $object]
+  set arrival "-"
+  set required "-"
+  set driver_name "-"
+  set ports {}
+  if {$driver ne ""} {
+    set arrival [worst $driver arrival max]
+    if {[get_property $driver is_port]} {
+      set driver_name "port:[get_full_name $driver]"
+      lappend ports "[get_full_name $driver]@$arrival"
+    } else {
+      set driver_name [get_full_name $driver]
+    }
+    foreach load [get_fanout -from $driver -pin_levels 1] {
+      if {[get_property $load is_port]} {
+        if {[get_property $load direction] ne "output"} {
+          continue
+        }
+        lappend ports "[get_full_name $load]@[worst $load required min]"
+      } elseif {[get_property $load direction] ne "input"} {
+        continue
+      }
+      set time [worst $load required min]
+      if {$time ne "-" && ($required eq "-" || $time < $required)} {
+        set required $time
+      }
+    }
+  }
+  set time [earliest_required $object]
+  if {$time ne "-" && ($required eq "-" || $time < $required)} {
+    set required $time
+  }
+  set ports [expr {[llength $ports] ? [join [lsort -unique $ports] ","] : "-"}]
+  puts $out "glue $glue $port $direction $arrival $required $driver_name $ports"
+  incr glue_count
+}
+puts "port_times: $glue_count glue port bits of the block"
+
+# Read the glue netlists, which are timed alone like the units
+set glue_modules [lsort -unique [lmap line $glue_lines {lindex $line 0}]]
+set glue_modules [lsearch -all -inline -not -exact $glue_modules ""]
+foreach glue $glue_modules {
+  read_verilog [file join [file dirname $::env(PORT_TIMES_GLUE)] $glue netlist.v]
+}
+
 # Time each unit alone, driven, loaded and buffered at its ports as in its layout
 # Every place of a unit is laid out from one netlist, so its delays from
 # registers to outputs, from inputs to registers and from each input signal
 # to each output hold for all places and join the block's paths at the ports.
+# The glue is timed the same way, for the delays of the paths through it.
 set modules [lsort -unique [dict values $unit_places]]
-foreach module $modules {
+foreach module [concat $modules $glue_modules] {
   link_design $module
   read_sdc $::env(PORT_TIMES_SDC)
   unset_input_delay -clock port_clk [all_inputs -no_clocks]
@@ -190,4 +328,5 @@ foreach module $modules {
   puts "port_times: $module timed alone"
 }
 close $out
-puts "port_times: $count unit pins and [llength $modules] units written to $::env(PORT_TIMES_OUT)"
+puts "port_times: $count unit pins, $glue_count glue port bits and [llength $modules] units written to $::env(PORT_TIMES_OUT)"
+puts "port_times: [llength $glue_modules] glue modules timed alone"

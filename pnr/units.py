@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Split a synthesized netlist into its layout units and plan the layouts of the builds."""
+"""Split a synthesized netlist into its layout units and glue, and plan the layouts of the builds."""
 
 import argparse
 import filecmp
@@ -7,6 +7,8 @@ import os
 import re
 import shutil
 import sys
+
+import glue
 
 MODULE_START = re.compile(r"^module\s+(\S+?)\s*\(", re.MULTILINE)
 INSTANCE = re.compile(r"^\s*(\\?\S+)\s+(\\\S+\s|\S+)\s*\(", re.MULTILINE)
@@ -85,7 +87,57 @@ def split(args):
             places = paths.get(name, [])
             listing.write(f"{name} {text_name} {len(places)} {' '.join(places)}\n")
             print(f"units: {name} ({text_name}), {len(places)} places")
+
+    # Cut the own cells of the top and of each parent into glue units
+    parents = [args.top]
+    for text_name in args.parent:
+        built = built_from(text_name, modules)
+        if not built:
+            print(f"units: no module of the parent {text_name} in {args.netlist}", file=sys.stderr)
+            return 1
+        parents.extend(built)
+    try:
+        cell_pins = glue.read_liberty_directions(args.lib)
+        glues = cut_glue(args, modules, parents, names, paths, cell_pins)
+    except (glue.NetlistError, OSError) as error:
+        print(f"units: {error}", file=sys.stderr)
+        return 1
+
+    # Check that the units and the glue hold every cell of the block
+    counts = {}
+    whole = glue.leaf_cells(args.top, modules, counts)
+    in_units = sum(glue.leaf_cells(name, modules, counts) * len(paths.get(name, [])) for name in names)
+    in_glue = sum(len(part.cells) * max(1, len(paths.get(part.parent.name, []))) for part in glues)
+    print(f"units: {whole} cells in {args.top}, {in_units} in units and {in_glue} in glue")
+    if in_units + in_glue != whole:
+        print(f"units: {whole - in_units - in_glue} cells lie in no unit and no glue", file=sys.stderr)
+        return 1
     return 0
+
+
+def cut_glue(args, modules, parents, units, paths, cell_pins):
+    """Write each glue netlist, its parent with the glue as an instance, and the places of the glue ports."""
+    kept = set(units) | set(parents)
+    glues = []
+    with open(os.path.join(args.build_dir, "units.txt"), "a") as listing, \
+            open(os.path.join(args.build_dir, "glue_ports.txt"), "w") as references:
+        for name in parents:
+            module = glue.Module(name, modules[name])
+            part = glue.Glue(module, kept, modules, cell_pins)
+            if not part.cells:
+                print(f"units: {name} has no cells of its own")
+                continue
+            glue_dir = os.path.join(args.build_dir, part.name)
+            os.makedirs(glue_dir, exist_ok=True)
+            part.write(os.path.join(glue_dir, "netlist.v"))
+            part.write_parent(os.path.join(glue_dir, "parent.v"))
+            for place in [""] if name == args.top else paths.get(name, []):
+                for port, direction, pin_place, pin in part.references(place):
+                    references.write(f"{part.name} {port} {direction} {pin_place} {pin}\n")
+            listing.write(f"{part.name} {name} 0\n")
+            print(f"units: {part.name}, {len(part.cells)} cells and {len(part.ports)} port bits of {name}")
+            glues.append(part)
+    return glues
 
 
 def read_units(build_dir):
@@ -139,10 +191,12 @@ def plan(args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     commands = parser.add_subparsers(dest="command", required=True)
-    split_parser = commands.add_parser("split", help="write each unit's netlist and the list units.txt")
+    split_parser = commands.add_parser("split", help="write each unit's and glue's netlist and the list units.txt")
     split_parser.add_argument("netlist")
     split_parser.add_argument("build_dir")
     split_parser.add_argument("--top", required=True)
+    split_parser.add_argument("--parent", action="append", default=[], help="kept module that holds units")
+    split_parser.add_argument("--lib", action="append", default=[], help="cell library, for the pin directions")
     split_parser.add_argument("units", nargs="+", help="modules of the text")
     plan_parser = commands.add_parser("plan", help="lay out a unit that two builds share once, and list the layouts")
     plan_parser.add_argument("pnr_dir")

@@ -29,6 +29,7 @@ set data_outputs [all_outputs]
 
 # Read the port shares of the consolidator's units in the layout flow
 set unit_port_times {}
+set glue_block_ports {}
 if {[info exists ::env(RESULTS_DIR)] && [info exists ::env(PNR_SETTINGS_DIR)]} {
   source [file join $::env(PNR_SETTINGS_DIR) .. syn port_budgets.sdc]
 }
@@ -174,7 +175,14 @@ foreach signal {window.expected_next window.expected_next_limit} {
 # less the uncertainty. Ports that the same wire joins share one time, ports
 # next to glue keep their own middle, and a port wired straight to a top port
 # takes that port's delay. A port with no timed path in the block keeps the
-# delays above.
+# delays above. A regenerated time never eases a unit side against the
+# committed file, so the two sides of a connection whose time moved add up
+# to more than the period less the uncertainty.
+# The glue of the top and of the parents is laid out as units too. A glue
+# port takes the time of the unit side of its net, so the glue gets the rest
+# of the period, and a path through glue has the allowance of a path through
+# a unit, taken from the units beside it. A glue port on a top input, or on
+# a top output that nothing else reads, keeps the block's delays.
 # For hold, the driving unit's minimum output delay and the reading unit's
 # minimum input delay together must not exceed the uncertainty, which stands
 # for the skew between two units, so each side takes half of it.
@@ -206,6 +214,23 @@ if {$consolidator_unit} {
       } else {
         set_output_delay -max [expr {$clock_period - $clock_uncertainty - $time}] {*}$port_clock $ports
       }
+    }
+  }
+}
+
+# Keep the block's minimum delays at glue ports that meet only top ports
+# The glue of the top is laid out as a unit of its own, and its ports on top
+# ports that no other unit or glue reads see the block's neighbours.
+if {$consolidator_unit && [dict exists $glue_block_ports $::env(DESIGN_NAME)]} {
+  foreach signal [dict get $glue_block_ports $::env(DESIGN_NAME)] {
+    set ports [get_ports -quiet [string map {[ \\[ ] \\]} $signal]]
+    if {[llength $ports] == 0} {
+      continue
+    }
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_input_delay -min $input_min {*}$port_clock $ports
+    } else {
+      set_output_delay -min $output_min {*}$port_clock $ports
     }
   }
 }
