@@ -27,8 +27,11 @@ PNR_SDC ?= syn/constraints.sdc
 # its leaves, credit counters and issue stage, and the montage consolidation as
 # its op pipeline with candidate forming, sorters, merges and compactions,
 # because each whole is far past 40,000 cells. The sequencer and the
-# consolidation are kept as modules too, so that the logic of their own that
-# lies in no unit is counted apart from the top.
+# consolidation are kept as modules too (the parents), so that the logic of
+# their own that lies in no unit is cut apart from the top's. The own cells of
+# the top and of each parent are laid out as one more unit each, its glue
+# (MODULE_glue), with a port for every net that joins them to a unit or to a
+# port of the module.
 PNR_UNITS_COMMON := gz_csr gz_publisher gz_ingress_lane gz_ingress_reserved gz_pool gz_venue_state \
   gz_seq_tree gz_seq_leaf gz_seq_credit gz_issue gz_quote_table
 PNR_UNITS_nbbo := $(PNR_UNITS_COMMON) gz_consolidate_nbbo
@@ -120,16 +123,19 @@ $(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:
 	  echo "pnr: synthesis of $* passed over a constraint"; exit 1; \
 	fi
 
-# Write each unit's netlist to a folder of its own
+# Write each unit's netlist to a folder of its own, and the glue of the top and the parents
+# The libraries give the direction of each cell pin of the glue.
 $(addprefix pnr-units-,$(PNR_BUILDS)): pnr-units-%:
-	@python3 pnr/units.py split $(call pnr_synth_netlist,$*) $(PNR_DIR)/$* --top $(PNR_TOP_$*) $(PNR_UNITS_$*)
+	@python3 pnr/units.py split $(call pnr_synth_netlist,$*) $(PNR_DIR)/$* --top $(PNR_TOP_$*) \
+	  $(addprefix --parent ,$(PNR_PARENTS_$*)) $(addprefix --lib ,$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)) $(PNR_UNITS_$*)
 
 # Time the unit ports of the synthesized consolidator builds and share the period at them
 # laypnr times each build's netlist with its units kept, after sizing the
-# drivers of wide nets, and writes every unit pin's arrival and required time.
-# pnr/port_budgets.py then writes the budgets that the constraints read. Run
-# it after make pnr-synth-nbbo pnr-synth-montage and their pnr-units, and
-# commit the new syn/port_budgets.sdc.
+# drivers of wide nets, and writes every unit pin's arrival and required time
+# and the window of the net at every glue port. pnr/port_budgets.py then
+# writes the budgets that the constraints read, no unit side easier than in
+# the committed file. Run it after make pnr-synth-nbbo pnr-synth-montage and
+# their pnr-units, and commit the new syn/port_budgets.sdc.
 PNR_BUDGET_BUILDS ?= $(BUILDS)
 PNR_BUDGETS ?= syn/port_budgets.sdc
 PNR_PORT_DRIVER ?= BUFx2_ASAP7_75t_R
@@ -144,21 +150,22 @@ PNR_TIMING_LEFS ?= $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef $(ASAP7_LEF_DIR)/as
 
 pnr-budgets: $(addprefix pnr-port-times-,$(PNR_BUDGET_BUILDS))
 	@python3 pnr/port_budgets.py $(PNR_DIR) $(PNR_BUDGET_BUILDS) --uncertainty $(PNR_PORT_UNCERTAINTY) \
-	  --through-margin $(PNR_THROUGH_MARGIN) --out $(PNR_BUDGETS)
+	  --through-margin $(PNR_THROUGH_MARGIN) $(if $(wildcard $(PNR_BUDGETS)),--keep $(PNR_BUDGETS)) --out $(PNR_BUDGETS)
 
 $(addprefix pnr-port-times-,$(PNR_BUDGET_BUILDS)): pnr-port-times-%:
 	@test -x "$(LAYPNR)" || { echo "pnr-budgets: the router is not installed"; exit 1; }
-	@test -f $(call pnr_synth_netlist,$*) -a -f $(PNR_DIR)/$*/units.txt \
-	  || { echo "pnr-budgets: no netlist or unit list of $*, run make pnr-synth-$* pnr-units-$*"; exit 1; }
+	@test -f $(call pnr_synth_netlist,$*) -a -f $(PNR_DIR)/$*/units.txt -a -f $(PNR_DIR)/$*/glue_ports.txt \
+	  || { echo "pnr-budgets: no netlist, unit list or glue ports of $*, run make pnr-synth-$* pnr-units-$*"; exit 1; }
 	@echo "pnr-budgets: timing the unit ports of $*, log in $(PNR_DIR)/$*/port_times.log"
 	@start=$$(date +%s); \
 	PORT_TIMES_LEFS="$(PNR_TIMING_LEFS)" PORT_TIMES_LIBS="$(SYNTH_LIBS) $(SYNTH_MACRO_LIBS)" \
 	PORT_TIMES_NETLIST=$(call pnr_synth_netlist,$*) PORT_TIMES_TOP=$(PNR_TOP_$*) PORT_TIMES_SDC=$(PNR_SDC) \
-	PORT_TIMES_UNITS=$(PNR_DIR)/$*/units.txt PORT_TIMES_OUT=$(PNR_DIR)/$*/port_times.txt \
+	PORT_TIMES_UNITS=$(PNR_DIR)/$*/units.txt PORT_TIMES_GLUE=$(PNR_DIR)/$*/glue_ports.txt \
+	PORT_TIMES_OUT=$(PNR_DIR)/$*/port_times.txt \
 	PORT_TIMES_DRIVER=$(PNR_PORT_DRIVER) PORT_TIMES_LOAD=$(PNR_PORT_LOAD) \
 	  $(LAYPNR) -exit pnr/port_times.tcl > $(PNR_DIR)/$*/port_times.log 2>&1 \
 	  || { tail -n 20 $(PNR_DIR)/$*/port_times.log; echo "pnr-budgets: timing of $* failed"; exit 1; }; \
-	grep -q "^port_times: [0-9]* unit pins and [0-9]* units written" $(PNR_DIR)/$*/port_times.log \
+	grep -q "^port_times: [0-9]* unit pins, [0-9]* glue port bits and [0-9]* units written" $(PNR_DIR)/$*/port_times.log \
 	  || { tail -n 20 $(PNR_DIR)/$*/port_times.log; echo "pnr-budgets: timing of $* wrote no pins"; exit 1; }; \
 	echo "pnr-budgets: $* timed in $$(( $$(date +%s) - start )) s"
 
@@ -196,10 +203,10 @@ $(foreach build,$(PNR_BUILDS),$(eval $(call pnr_layout_rule,$(build))))
 
 # Prove each unit of each build against its RTL, and the logic around them
 # The targets come from tools/equiv.mk. A unit laid out once for both builds
-# is proved against the RTL of each. The parents and the top are not laid
-# out, so their own logic is proved in the synthesized netlist, with the units
-# inside them as boxes. A job without a target fails, because its
-# equivalence has not been checked.
+# is proved against the RTL of each. A routed glue unit is proved inside its
+# parent, and the parents and the top are also proved in the synthesized
+# netlist, with the units inside them as boxes. A job without a target
+# fails, because its equivalence has not been checked.
 pnr_unit_jobs = $(foreach build,$(PNR_BUILDS),$(addprefix $(build)-,$(shell awk '{print $$1}' $(PNR_DIR)/$(build)/units.txt 2>/dev/null)))
 pnr_parent_jobs = $(foreach build,$(PNR_BUILDS),$(addprefix $(build)-,$(PNR_PARENTS_$(build)) $(PNR_TOP_$(build))))
 
